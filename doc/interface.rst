@@ -1,0 +1,681 @@
+Aylmer-PF interface specification
+=================================
+
+Aylmer-PF is an L2 data prefetch engine that sits beside the L2 tag pipeline.
+It watches up to two demand accesses a cycle, trains its engines on them and
+sends at most one prefetch a cycle into the L2's prefetch queue. It keeps up to
+48 prefetches in flight and throttles each engine on accuracy, lateness,
+pollution and mesh load. Everything here is what can be seen at the ports and
+registers, and it is the reference for the testbench and the reference model.
+
+The block runs in one clock domain (``clk_i``, the L2 clock) with one
+active-low asynchronous reset (``rst_ni``) whose release is synchronous to
+``clk_i``. Addresses are 52-bit physical byte addresses with 64-byte lines.
+Inside the block and on the issue and feedback ports lines are 46-bit line
+addresses (address bits 51:6).
+
+Four engines are defined (stride 0, stream 1, spatial 2, correlation 3). This
+version of the block contains the stride engine only. The enable bits of the
+other three read as zero, their register blocks are unmapped and they never
+issue. Register ``HWCFG`` tells software which engines are present.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously
+   * - ``train_i``
+     - in
+     - 2 x ``TrainT``
+     - Training lanes 0 and 1, always accepted
+   * - ``issue_valid_o``
+     - out
+     - 1
+     - Prefetch request valid
+   * - ``issue_ready_i``
+     - in
+     - 1
+     - The L2's prefetch queue takes the request
+   * - ``issue_o``
+     - out
+     - ``IssueT``
+     - Prefetch request
+   * - ``feedback_i``
+     - in
+     - ``FeedbackT``
+     - One L2 event a cycle, always accepted
+   * - ``mesh_load_i``
+     - in
+     - 2
+     - Mesh load level 0 (idle) to 3 (saturated), sampled every cycle
+   * - ``psel_i`` ... ``pslverr_o``
+     - APB4
+     - 12-bit address, 32-bit data
+     - Register slave
+
+``TrainT``, ``IssueT`` and ``FeedbackT`` are type parameters of ``apf_top``
+with the defaults below. A replacement type must have the same fields.
+
+Training lane (``train_lane_t``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - The lane carries a demand access this cycle
+   * - ``pc``
+     - 64
+     - PC of the load
+   * - ``addr``
+     - 52
+     - Physical byte address
+   * - ``kind``
+     - 2
+     - 0 hit, 1 miss, 2 prefetch hit; 3 must not be sent and is treated as a hit
+   * - ``large_page``
+     - 1
+     - The access was translated through a 2 MiB or larger page
+
+Lane 0 is older than lane 1 when both are valid. Lane 1 can be valid without
+lane 0.
+
+Issue request (``issue_req_t``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``line``
+     - 46
+     - Line to prefetch
+   * - ``fill``
+     - 1
+     - 0 fill the L2, 1 fill the LLC only
+   * - ``source``
+     - 2
+     - Engine that proposed the line
+   * - ``conf``
+     - 2
+     - Confidence, 3 highest
+
+Feedback event (``feedback_t``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - An event this cycle
+   * - ``kind``
+     - 2
+     - 0 fill done, 1 late merge, 2 first use, 3 evicted unused
+   * - ``line``
+     - 46
+     - Line of the prefetch
+   * - ``source``
+     - 2
+     - Engine that the L2 recorded with the prefetch
+   * - ``victim_valid``
+     - 1
+     - Fill done only: the fill evicted a line
+   * - ``victim_line``
+     - 46
+     - The evicted line
+
+The L2's contract
+-----------------
+
+The L2 must do the following. The block relies on it, and the testbench's L2
+model checks it with assertions.
+
+* Take a request when ``issue_valid_o`` and ``issue_ready_i`` are both high at
+  a rising edge. ``issue_o`` is held stable while valid is high and ready low.
+* Report exactly one fill done for every request it takes, also when it drops
+  the request or finds the line present (``victim_valid`` low then). A fill
+  that evicts a line reports that line as the victim.
+* Report late merge when a demand merges into a prefetch's MSHR, first use when
+  a demand first hits a line still marked as prefetched, and evicted unused
+  when a line still marked as prefetched leaves the L2. A late merge is the
+  line's first use and clears its prefetch mark, so every filled prefetch
+  produces at most one of the three. They carry the source that the L2 stored
+  with the line.
+* Show a demand that merges into a prefetch's MSHR, or hits a line still marked
+  as prefetched, as a prefetch hit on the training port.
+* Serialize its events to one a cycle.
+* Keep ``issue_ready_i`` low after a reset of this block until every request it
+  took before the reset has finished and its fill done has been sent or
+  discarded. Fill dones sent after the reset are counted as spurious.
+* Issue a flush command only while it holds no prefetch of this block.
+
+Normal operation
+----------------
+
+Training front end
+~~~~~~~~~~~~~~~~~~
+
+Both lanes are registered on entry and then compared with a 32-entry
+recent-line filter and with each other. A lane whose line is in the filter, or
+lane 1 when lane 0 is valid and has the same line, is a filtered repeat and
+goes to no engine. Every lane that survives is written into the filter, lane 0
+before lane 1, replacing the oldest entry. The filter is emptied by reset only.
+The filter sees every access in port order, so its result depends on the
+access sequence alone.
+
+A surviving access goes to every enabled engine that takes its kind. The stride
+engine takes hits, misses and prefetch hits from both lanes every cycle and
+never drops one. The stream and correlation engines take misses and prefetch
+hits and the spatial engine takes all three, each through an 8-entry intake
+FIFO. An access that finds an engine's FIFO full is dropped for that engine
+and counted in its intake drops. The training port never stalls.
+
+An engine is enabled when the global enable and its own enable are both set.
+Disabling an engine stops its training at once and empties its burst FIFO
+without counting. Candidates that have already reached the issue queue are
+still issued. The stride table keeps its contents while the engine is disabled.
+
+Stride engine
+~~~~~~~~~~~~~
+
+The reference prediction table has 256 entries in 32 sets of 8 ways. Each
+entry holds a tag, the low 24 bits of the last byte address (``last``), a
+signed byte stride (22 bits, so strides of 2 MiB or more cannot be held), a
+2-bit saturating confidence and a run-ahead count (``ahead``, 0 to 64). The
+set and tag come from a 16-bit hash of the PC::
+
+    h    = pc[17:2] ^ pc[33:18] ^ pc[49:34] ^ {2'b00, pc[63:50]}
+    set  = h[4:0]
+    tag  = h[15:5]
+
+Each set has a tree pseudo-LRU with 7 bits ``b[1..7]`` in heap order (node
+``n`` has children ``2n`` and ``2n+1``). The victim is found by starting at
+``n = 1`` and taking ``n = 2n + b[n]`` three times, giving way ``n - 8``.
+Touching way ``w`` walks from leaf ``n = w + 8`` to the root and at each parent
+``p = n / 2`` sets ``b[p]`` to 1 when ``n`` is the left child and to 0 when it
+is the right. Reset clears every valid bit and every pseudo-LRU bit.
+
+Each access the engine takes is applied in port order, lane 0 before lane 1,
+and the second access of a cycle sees the first's update even when both use
+one entry or one set. For an access at byte address ``A`` with region size
+``R`` (2 MiB when the region mode is 2 MiB and ``large_page`` is set, else 4
+KiB)::
+
+    look up tag in set
+    miss:  way = lowest invalid way, else the pseudo-LRU victim
+           entry = {tag, last = A[23:0], stride = 0, conf = 0, ahead = 0}
+           touch way; done
+    hit:   touch way
+           if A[23:6] == last[23:6]: done                     # same line, no change
+           delta = sign-extend(A[23:0] - last) from 24 bits
+           match = delta == stride
+                   or (stride != 0 and |stride| <= 64
+                       and A[23:6] - last[23:6] == sign(stride) modulo 2^18)
+           if match:
+               conf  = min(conf + 1, 3)
+               ahead = max(ahead - 1, 0)
+               if A[23:r] != last[23:r]: ahead = 0            # r = 12 or 21 for R
+               last  = A[23:0]
+               if conf >= confidence threshold: trigger
+           else:
+               stride = delta when -2^21 <= delta < 2^21, else 0
+               conf = 0; ahead = 0; last = A[23:0]
+
+The sub-line rule lets a stride of one line or less confirm on every access to
+the next line in its direction, because the recent-line filter passes only each
+line's first touch. A stride that alternates sign never matches, so it never
+builds confidence. With the reset threshold of 1, the accesses ``A``, ``A+s``
+and ``A+2s`` trigger on the third.
+
+A trigger uses the step ``e``, which is the stride when its magnitude is at
+least 64 bytes and 64 bytes in the stride's direction otherwise. It takes
+distance ``D``, degree ``G`` and the L2-fill bit from the engine's settings
+(see Levels below)::
+
+    count = min(G, D - ahead) when ahead < D, else 0
+    if count > 0 and the level-0 sampling suppresses this trigger: count = 0
+    candidates: lines of A + k * e for k = ahead + 1 .. ahead + count, in order
+    ahead = ahead + count
+
+The candidates stop at the first one outside the trigger's region (the region
+of size ``R`` that contains ``A``), and the rest of the burst is dropped without
+counting. ``ahead`` still advances by ``count``. Every candidate of the burst
+carries the entry's confidence after the update and the trigger's region.
+
+Levels and settings
+~~~~~~~~~~~~~~~~~~~
+
+Every engine has an enable, a mode (static or adaptive), a static row and a
+level table of five rows. A row holds a distance (1 to 64), a degree (1 to 8)
+and an L2-fill bit. A static engine uses its static row. An adaptive engine
+uses the row of its current level. A candidate fills the L2 when its row's
+L2-fill bit is set and its confidence is at least the L2-fill threshold, and
+fills the LLC only otherwise.
+
+At level 0 an adaptive engine lets only one trigger in ``2^k`` through, where
+``k`` is the level-0 shift. Each engine has a sample counter, cleared by reset.
+A trigger that would issue (count above 0) at level 0 goes through when the
+counter is zero, is suppressed otherwise, and in both cases advances the
+counter modulo ``2^k``. A suppressed trigger leaves ``ahead`` as it was after
+the decrement.
+
+Burst generation and the issue queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A trigger becomes a burst in its engine's burst FIFO (4 entries). A burst
+that finds the FIFO full is dropped and counted in the engine's burst drops,
+lane 0's before lane 1's. The FIFO's head burst presents one candidate a
+cycle. A burst that has waited in the FIFO for the queue age limit or longer
+drops its remaining candidates and is counted once in the engine's burst
+age-outs.
+
+The issue queue takes one candidate a cycle from the four engines, highest
+confidence first and round robin among equal confidence. It then checks the
+candidate, in this order:
+
+#. A stride, stream or spatial candidate outside its trigger's page or region
+   is dropped.
+#. A candidate whose line is in the recent-issue filter or in flight is
+   dropped. The recent-issue filter holds the last 64 lines loaded into the
+   output register, oldest replaced first.
+#. A candidate whose line is already pending merges into that entry. The entry
+   takes the candidate's confidence, source and fill level when the candidate's
+   confidence is higher, and keeps its own otherwise. Its age is kept.
+#. Otherwise it goes straight to the output register when the pending queue is
+   empty, the output register is free and a token is free. Else it enters the
+   pending queue (16 entries). A full queue replaces its lowest-confidence
+   entry (the oldest among equals) when the candidate's confidence is higher,
+   counted in the replaced entry's engine's queue replacements. Otherwise the
+   candidate is dropped and counted in its engine's queue-full drops.
+
+The output register is loaded from the pending queue, highest confidence first
+and oldest among equals, whenever it is free (or is being accepted in the same
+cycle) and the in-flight table holds fewer entries than the cap. Loading it
+takes a token by allocating an in-flight entry (line, source, age), and the
+line enters the recent-issue filter at the same time. ``issue_valid_o`` then
+stays high with the request stable until the L2 takes it. Pending entries that
+reach the queue age limit are dropped and counted in the queue age-outs.
+
+LLC sampling: when the LLC sampling field ``n`` is not zero, one in ``2^n``
+LLC-only requests loaded into the output register is sent as an L2 fill
+instead. A counter of LLC-only loads, cleared by reset and by flush, selects
+the load whose count is zero modulo ``2^n``. This keeps samples flowing to the
+feedback controller from an engine whose level fills only the LLC.
+
+Fill done looks the line up among the in-flight entries whose request the L2
+has taken. A hit frees the entry and returns its token. A miss is ignored and
+counted as spurious, so a token is returned exactly once. The L2 cannot report
+a fill done for the request in the output register, and one that arrives is
+counted as spurious. Late merge, first use and evicted unused do not touch the
+in-flight table.
+
+An in-flight entry that reaches the in-flight timeout is counted once in the
+timeouts and sets the sticky timeout status bit. It keeps its token until its
+own fill done, because freeing it would let the same line issue again while the
+L2 still holds the first prefetch.
+
+The cap runs from 1 to 48. Lowering it below the current count revokes nothing.
+No request is loaded into the output register until fills bring the count
+below the new cap.
+
+Ages are counted in ticks of 16 cycles from a free-running counter. An entry
+written between two ticks reaches age ``N`` at the ``N``-th tick after its
+write, so an age limit of ``N`` ticks acts after between ``16(N-1)+1`` and
+``16N`` cycles.
+
+Flush (command bit) empties the pending queue, the burst FIFOs, the candidate
+being checked and the recent-issue filter, and frees every in-flight entry
+whose request the L2 has taken. A loaded output register keeps its request and
+its entry. Any later fill done for a freed line is spurious.
+
+Feedback controller
+~~~~~~~~~~~~~~~~~~~
+
+An epoch is a programmed number ``L`` (1,024 to 65,536) of demand accesses,
+counted over every valid lane of the training port before the filter. The
+access that brings the epoch's count to ``L`` or more ends the epoch. When lane
+0 ends an epoch, lane 1 of that cycle is the first access of the next. The
+port cycle that carries the ending access is the boundary cycle ``B``.
+
+For each engine and epoch the controller counts, from port events:
+
+* ``I`` issued: requests with ``fill`` = 0 (L2) taken at the issue port.
+* ``U`` useful: first use and late merge events with the engine as source.
+* ``La`` late: late merge events with the engine as source.
+
+Globally it counts ``M``, demand accesses of kind miss, and ``P``, pollution
+hits. Issue and feedback events in cycles up to and including ``B`` belong to
+the ending epoch. Misses and pollution hits belong to the epoch of their lane.
+Counts saturate at 2^24 - 1 and restart at zero in every epoch.
+
+Pollution filter: 4,096 bits indexed by a 12-bit hash of the line::
+
+    line[11:0] ^ line[23:12] ^ line[35:24] ^ {2'b00, line[45:36]}
+
+A fill done with ``victim_valid`` sets the victim's bit. A demand miss whose
+bit is set counts one pollution hit and clears the bit, lane 0 before lane 1.
+A miss tests the filter as written by the events of earlier cycles, before the
+insert of its own cycle. The filter is cleared at the end of cycle ``B`` and at
+the end of the cycle of the ``N``-th victim insert since the last clear, where
+``N`` is the programmed clear interval. An insert in a clearing cycle is lost.
+
+At the end of each epoch every adaptive engine that is present is judged with
+thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
+lateness, ``Tp`` pollution, ``S`` minimum samples)::
+
+    sampled    = I >= S
+    accurate   = sampled and U * 256 >= Th * I
+    inaccurate = sampled and U * 256 <  Tl * I
+    late       = La > 0 and La * 256 >= Tt * U
+    polluting  = P > 0 and P * 256 >= Tp * M
+    ceiling    = mesh ceiling of the highest mesh load seen in cycles of the epoch
+
+    if level > ceiling:                                   level - 1
+    elif inaccurate or (sampled and polluting and not accurate):
+                                                          max(level - 1, 0)
+    elif accurate and (late or level == 0) and level < ceiling:
+                                                          level + 1
+    else:                                                 level
+
+A level moves at most one step an epoch and stays within 0 to 4. An engine at
+level 0 that is accurate climbs even when it is not late, because at level 0
+it issues too little to be late. Static engines are counted but never moved.
+The reset level is 2.
+
+New levels take effect from the 16th demand access after the boundary. The
+front end stamps every access with a level generation, which changes at the
+16th access of every epoch except the first after reset, and an engine uses
+the levels of the access's generation. The design and the reference model
+therefore change level on the same access.
+
+Registers
+---------
+
+The register slave is APB4 with zero wait states and a 4 KiB map of 32-bit
+registers. ``PREADY`` is high in every cycle outside reset and low during
+reset. A transfer gets ``PSLVERR`` and changes nothing when:
+
+* the address is unmapped, including an address with ``PADDR[1:0]`` not zero
+  and the blocks of engines that are not present (read data is zero);
+* it writes a read-only register;
+* it writes with ``PSTRB`` other than ``4'b1111`` (partial writes are not
+  supported);
+* it writes a value with any field outside its range (the whole register is
+  left unchanged).
+
+``PSTRB`` is ignored on reads and ``PPROT`` is ignored. Reserved bits read as
+zero and are ignored on writes. A write whose access phase is in cycle ``t``
+updates the register at the rising edge that ends cycle ``t``. The new value is
+in force for every access presented at the training port in cycle ``t`` or
+later and for every issue-queue decision from cycle ``t + 1`` on. Accesses
+presented earlier may see the old or the new value.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (bits, reset, range)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 31:0 ``0x41504601``
+   * - 0x004
+     - ``HWCFG``
+     - RO
+     - 3:0 engines present (``0x1``)
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0 global enable (1); 1 region mode, 0 4 KiB, 1 2 MiB (1); 7:4 engine
+       enables (1 each); 11:8 adaptive mode per engine (1 each). Bits of
+       absent engines read zero.
+   * - 0x00C
+     - ``CMD``
+     - WO, reads 0
+     - 0 flush; 1 clear counters; 2 clear the timeout status bit. Each bit
+       acts once when written as 1.
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 5:0 in-flight entries; 8 sweep busy (0 in this version); 9 sticky
+       timeout
+   * - 0x014
+     - ``LEVELS``
+     - RO
+     - level of engine ``e`` in bits ``4e+2:4e``, the newest computed
+       levels; absent engines read 0
+   * - 0x018
+     - ``ISSUE``
+     - RW
+     - 5:0 cap (48, 1 to 48); 9:8 L2-fill threshold (1, 0 to 3); 14:12 LLC
+       sampling shift (4, 0 off, 1 to 7)
+   * - 0x01C
+     - ``AGE``
+     - RW
+     - 11:0 queue age limit in ticks (32, 1 to 4095); 27:16 in-flight
+       timeout in ticks (256, 1 to 4095)
+   * - 0x020
+     - ``EPOCH``
+     - RW
+     - 16:0 epoch length in demand accesses (4096, 1024 to 65536)
+   * - 0x024
+     - ``FBTHR``
+     - RW
+     - 7:0 accuracy high (192); 15:8 accuracy low (128); 23:16 lateness
+       (32); 31:24 pollution (26). In 1/256. Accuracy low must not exceed
+       accuracy high.
+   * - 0x028
+     - ``FBCTL``
+     - RW
+     - 9:0 minimum samples (32, 1 to 1023); 14:12 level-0 shift ``k`` (3, 0
+       to 7); 31:16 pollution-filter clear interval in inserts (1024, 1 to
+       65535)
+   * - 0x02C
+     - ``MESHCEIL``
+     - RW
+     - ceiling for mesh load ``m`` in bits ``4m+2:4m``, 0 to 4 (4, 4, 2, 1
+       for loads 0 to 3)
+   * - 0x030
+     - ``STRIDE``
+     - RW
+     - 1:0 confidence threshold (1, 1 to 3)
+
+Engine registers
+~~~~~~~~~~~~~~~~
+
+Engine ``e`` has a block at ``0x100 + 0x20 * e``. The row format is 6:0
+distance (1 to 64), 11:8 degree (1 to 8), 16 L2 fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - +0x00
+     - ``STATIC``
+     - RW
+     - distance 16, degree 4, L2 fill 1
+   * - +0x04 + 4 * l
+     - ``LEVEL0`` to ``LEVEL4``
+     - RW
+     - (4, 1), (8, 2), (16, 4), (32, 6), (64, 8) as (distance, degree), L2
+       fill 1
+
+Counters
+~~~~~~~~
+
+All counters are 32 bits, read-only, saturate at 2^32 - 1 and are cleared by
+reset and by the clear-counters command. A clear in the same cycle as an event
+wins. A read returns the value before the events of its own cycle. Engine
+``e`` has counters at ``0x200 + 0x40 * e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - +0x00
+     - issued
+     - requests taken at the issue port, L2 and LLC fills
+   * - +0x04
+     - useful
+     - first use and late merge events
+   * - +0x08
+     - late
+     - late merge events
+   * - +0x0C
+     - useless
+     - evicted unused events
+   * - +0x10
+     - intake drops
+     - accesses dropped at a full intake FIFO (always 0 for stride)
+   * - +0x14
+     - burst drops
+     - bursts dropped at a full burst FIFO
+   * - +0x18
+     - burst age-outs
+     - bursts aged out at the FIFO head
+   * - +0x1C
+     - queue-full drops
+     - candidates dropped at a full pending queue
+   * - +0x20
+     - queue replacements
+     - pending entries replaced by a higher-confidence candidate
+
+Global counters are at 0x300.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - +0x00
+     - demand accesses
+     - valid training lanes
+   * - +0x04
+     - filtered repeats
+     - lanes dropped by the recent-line filter
+   * - +0x08
+     - pollution hits
+     - demand misses that found their bit set
+   * - +0x0C
+     - spurious fill done
+     - fill dones that matched no in-flight entry
+   * - +0x10
+     - timeouts
+     - in-flight entries that reached the timeout
+   * - +0x14
+     - queue age-outs
+     - pending entries dropped at the age limit
+   * - +0x18
+     - epochs
+     - epochs ended
+
+Reset
+-----
+
+While ``rst_ni`` is low no port takes a transfer: training lanes and feedback
+events are ignored, ``issue_valid_o`` is low and ``PREADY`` is low. Every
+control field, valid bit, pointer, counter and setting returns to its reset
+value, levels return to 2, and the stride table, the filters, the queues and
+the in-flight table are empty. Table data is not reset and is qualified by
+valid bits. The first cycle after reset is the first whose closing rising edge
+sees ``rst_ni`` high. A training access or a feedback event presented in that
+cycle is taken, and an APB transfer whose setup phase is in that cycle
+completes in the next without wait states.
+
+A reset of this block alone forgets the prefetches that the L2 still holds.
+The L2's contract (ready held low until they finish) keeps the cap and the
+no-duplicate rule intact across such a reset.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two lanes with one line in a cycle
+     - Lane 1 is a filtered repeat
+   * - Two lanes on one stride entry or set
+     - Applied in order, lane 0 first
+   * - Two bursts in one cycle
+     - Lane 0's enters the burst FIFO first
+   * - Epoch boundary inside a cycle
+     - Lane 0 ends the epoch, lane 1 starts the next; issue and feedback
+       events of the cycle count to the ending epoch
+   * - Miss and victim insert on one filter bit in a cycle
+     - The miss tests first and does not see the insert
+   * - Candidate check and fill done on one line
+     - Order is free: the candidate is dropped or issued, but a line is never
+       issued while an in-flight entry holds it
+   * - Candidates of equal confidence from several engines
+     - Round robin
+   * - Pending entries of equal confidence
+     - Oldest issues first, oldest is replaced first
+   * - Flush and fill done in one cycle
+     - Flush frees the entry, and the fill done is spurious
+   * - Timeout and fill done in one cycle
+     - Order is free: the timeout may or may not be counted
+   * - Counter clear and an event in one cycle
+     - Clear wins
+   * - Register write and its use in one cycle
+     - The old value is used
+
+Latency and throughput
+----------------------
+
+The training port takes two accesses every cycle and never stalls. The issue
+port can issue one request every cycle. When the burst FIFO, the pending queue
+and the output register are empty and a token is free, the first candidate of
+a stride trigger whose access is presented in cycle ``t`` (on either lane) is
+valid on the issue port in cycle ``t + 6``. Later candidates of the burst
+follow one a cycle.
+
+What the reference model predicts
+---------------------------------
+
+The candidates of each access (line, source, confidence, fill level) depend on
+the access sequence, the settings and the levels alone. Levels depend only on
+port events. A reference model that replays the port therefore predicts every
+candidate exactly.
+
+The sequence of issued requests equals the sequence of candidates, after the
+region, recent-issue and in-flight checks and the pending-queue merge, when the
+issue port is never stalled, the cap is never reached and no drop, replacement
+or age-out counter moves. Two cases stay timing dependent and are allowed
+either way: a line whose fill done arrives while the line is being checked,
+and the source of a merge between two engines. Otherwise every issued request
+must be one of the candidates of an access, issued after that access, with
+that candidate's line, and with the confidence and fill of one of the
+engines that proposed it.

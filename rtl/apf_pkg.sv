@@ -1,0 +1,261 @@
+// Shared types, configuration and hash functions of the Aylmer-PF prefetch engine.
+package apf_pkg;
+
+  // ADDRESS AND PORT WIDTHS
+  localparam int unsigned PaW = 52;  // physical byte address
+  localparam int unsigned LineOffW = 6;  // 64-byte lines
+  localparam int unsigned LineW = PaW - LineOffW;
+  localparam int unsigned PcW = 64;
+  localparam int unsigned NumLanes = 2;
+  localparam int unsigned ConfW = 2;
+  localparam int unsigned MeshW = 2;
+  localparam int unsigned NumMesh = 4;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = ApbDataW / 8;
+
+  // ENGINES AND LEVELS
+  localparam int unsigned NumEngines = 4;
+  localparam int unsigned NumLevels = 5;
+  localparam int unsigned LevelW = 3;
+  localparam int unsigned ResetLevel = 2;
+  localparam int unsigned DistW = 7;  // distance 1..64
+  localparam int unsigned DegW = 4;  // degree 1..8
+  localparam int unsigned MaxDistance = 64;
+  localparam int unsigned MaxDegree = 8;
+  localparam logic [NumEngines-1:0] EnginesBuilt = 4'b0001;  // stride only
+
+  // ISSUE SIDE
+  localparam int unsigned MaxInflight = 48;
+  localparam int unsigned OutstandW = 6;  // 0..48
+  localparam int unsigned TickCycles = 16;  // age and timeout granule
+  localparam int unsigned TickW = 4;
+  localparam int unsigned AgeW = 12;  // ages in ticks
+
+  // FEEDBACK
+  localparam int unsigned EpochW = 17;  // epoch length 1,024..65,536
+  localparam int unsigned MinEpoch = 1024;
+  localparam int unsigned MaxEpoch = 65536;
+  localparam int unsigned GenFlipAccess = 15;  // new levels from the 16th access
+  localparam int unsigned FracW = 8;  // thresholds in 1/256
+  localparam int unsigned EpochCountW = 24;  // per-epoch event counts, saturating
+  localparam int unsigned MinSamplesW = 10;
+  localparam int unsigned SampleShiftW = 3;
+  localparam int unsigned PollClearW = 16;
+
+  // STRIDE TABLE FIELDS
+  localparam int unsigned PcHashW = 16;
+  localparam int unsigned StrideLastW = 24;  // low bits of the last byte address
+  localparam int unsigned StrideW = 22;  // signed byte stride, |stride| < 2 MiB
+  localparam int unsigned AheadW = 7;  // run-ahead 0..64 strides
+
+  // COUNTERS
+  localparam int unsigned CounterW = 32;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned FilterEntries;
+    int unsigned IntakeDepth;
+    int unsigned BurstDepth;
+    int unsigned StrideSets;
+    int unsigned StrideWays;
+    int unsigned PendingEntries;
+    int unsigned RecentEntries;
+    int unsigned InflightEntries;
+    int unsigned PollutionBits;
+    int unsigned StreamTrackers;
+    int unsigned SpatialRegions;
+    int unsigned PatternEntries;
+    int unsigned CorrEntries;
+    int unsigned CorrHistory;
+  } cfg_t;
+
+  localparam cfg_t DefaultCfg = '{
+      FilterEntries: 32,
+      IntakeDepth: 8,
+      BurstDepth: 4,
+      StrideSets: 32,
+      StrideWays: 8,
+      PendingEntries: 16,
+      RecentEntries: 64,
+      InflightEntries: 48,
+      PollutionBits: 4096,
+      StreamTrackers: 32,
+      SpatialRegions: 64,
+      PatternEntries: 2048,
+      CorrEntries: 4096,
+      CorrHistory: 64
+  };
+
+  // ENUMS
+  typedef enum logic [1:0] {
+    AccHit    = 2'd0,
+    AccMiss   = 2'd1,
+    AccPfHit  = 2'd2,
+    AccRsvd   = 2'd3
+  } access_e;
+
+  typedef enum logic [1:0] {
+    EngStride  = 2'd0,
+    EngStream  = 2'd1,
+    EngSpatial = 2'd2,
+    EngCorr    = 2'd3
+  } engine_e;
+
+  typedef enum logic {
+    FillL2  = 1'b0,
+    FillLlc = 1'b1
+  } fill_e;
+
+  typedef enum logic [1:0] {
+    FbFillDone     = 2'd0,
+    FbLateMerge    = 2'd1,
+    FbFirstUse     = 2'd2,
+    FbEvictUnused  = 2'd3
+  } fb_kind_e;
+
+  // PORT STRUCTS
+  typedef struct packed {
+    logic             valid;
+    logic [PcW-1:0]   pc;
+    logic [PaW-1:0]   addr;
+    access_e          kind;
+    logic             large_page;
+  } train_lane_t;
+
+  typedef struct packed {
+    logic [LineW-1:0] line;
+    fill_e            fill;
+    engine_e          source;
+    logic [ConfW-1:0] conf;
+  } issue_req_t;
+
+  typedef struct packed {
+    logic             valid;
+    fb_kind_e         kind;
+    logic [LineW-1:0] line;
+    engine_e          source;
+    logic             victim_valid;
+    logic [LineW-1:0] victim_line;
+  } feedback_t;
+
+  // INTERNAL STRUCTS
+  typedef struct packed {
+    logic             valid;
+    logic [PcW-1:0]   pc;
+    logic [PaW-1:0]   addr;
+    access_e          kind;
+    logic             large_page;
+    logic             gen;  // level generation stamp
+  } obs_t;
+
+  typedef struct packed {
+    logic [PaW-1:0]           addr;  // first candidate, bytes
+    logic signed [StrideW-1:0] step;  // bytes between candidates
+    logic [DegW-1:0]          count;  // 1..8
+    logic [LineW-1:0]         trigger_line;
+    logic                     region_2m;
+    logic [ConfW-1:0]         conf;
+    fill_e                    fill;
+    engine_e                  source;
+  } burst_t;
+
+  typedef struct packed {
+    logic [LineW-1:0] line;
+    logic [LineW-1:0] trigger_line;
+    logic             region_2m;
+    logic             no_limit;  // recorded lines, no region check
+    logic [ConfW-1:0] conf;
+    fill_e            fill;
+    engine_e          source;
+  } cand_t;
+
+  // SETTINGS
+  typedef struct packed {
+    logic [DistW-1:0] distance;
+    logic [DegW-1:0]  degree;
+    logic             l2_fill;
+  } level_row_t;
+
+  typedef struct packed {
+    logic                            enable;  // already ANDed with the global enable
+    logic                            adaptive;
+    level_row_t                      static_row;
+    level_row_t [NumLevels-1:0]      rows;
+  } engine_cfg_t;
+
+  typedef struct packed {
+    engine_cfg_t [NumEngines-1:0]     engine;
+    logic                             region_2m;
+    logic [OutstandW-1:0]             cap;
+    logic [ConfW-1:0]                 l2_fill_threshold;
+    logic [SampleShiftW-1:0]          llc_sample;
+    logic [AgeW-1:0]                  age_limit;
+    logic [AgeW-1:0]                  inflight_timeout;
+    logic [EpochW-1:0]                epoch_length;
+    logic [FracW-1:0]                 accuracy_high;
+    logic [FracW-1:0]                 accuracy_low;
+    logic [FracW-1:0]                 lateness;
+    logic [FracW-1:0]                 pollution;
+    logic [MinSamplesW-1:0]           min_samples;
+    logic [SampleShiftW-1:0]          level0_shift;
+    logic [PollClearW-1:0]            poll_clear_interval;
+    logic [NumMesh-1:0][LevelW-1:0]   mesh_ceiling;
+    logic [ConfW-1:0]                 stride_conf_threshold;
+  } settings_t;
+
+  typedef struct packed {
+    logic flush;
+    logic clear_counters;
+    logic clear_timeout;
+  } cmd_t;
+
+  // EVENTS TO THE COUNTERS
+  typedef struct packed {
+    logic [1:0]                   demand;  // 0..2 accesses this cycle
+    logic [1:0]                   filtered;
+    logic [NumEngines-1:0][1:0]   intake_drop;
+    logic                         epoch;
+  } train_events_t;
+
+  typedef struct packed {
+    logic [1:0] burst_drop;
+    logic       burst_age_out;
+  } burst_events_t;
+
+  typedef struct packed {
+    logic [NumEngines-1:0] issued;  // handshakes by source
+    logic [NumEngines-1:0] queue_full_drop;
+    logic [NumEngines-1:0] queue_replace;
+    logic [4:0]            queue_age_out;  // entries aged out this cycle
+    logic                  spurious;
+    logic                  timeout;
+  } issue_events_t;
+
+  typedef struct packed {
+    logic [NumEngines-1:0] useful;
+    logic [NumEngines-1:0] late;
+    logic [NumEngines-1:0] useless;
+    logic [1:0]            pollution_hit;
+  } fb_events_t;
+
+  // HASHES
+  function automatic logic [PcHashW-1:0] pc_hash(input logic [PcW-1:0] pc);
+    return pc[17:2] ^ pc[33:18] ^ pc[49:34] ^ {2'b00, pc[63:50]};
+  endfunction
+
+  function automatic logic [11:0] line_hash(input logic [LineW-1:0] line);
+    return line[11:0] ^ line[23:12] ^ line[35:24] ^ {2'b00, line[45:36]};
+  endfunction
+
+  function automatic logic [LineW-1:0] line_of(input logic [PaW-1:0] addr);
+    return addr[PaW-1:LineOffW];
+  endfunction
+
+  // Region of a trigger: 2 MiB only in 2 MiB mode on a large page
+  function automatic logic same_region(input logic [LineW-1:0] a, input logic [LineW-1:0] b,
+                                       input logic region_2m);
+    return region_2m ? (a[LineW-1:15] == b[LineW-1:15]) : (a[LineW-1:6] == b[LineW-1:6]);
+  endfunction
+
+endpackage
