@@ -1,0 +1,488 @@
+// APB4 register slave holding the settings, status and counters of the prefetch engine.
+module apf_regs
+  import apf_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */  // the register map does not depend on table sizes
+    parameter cfg_t Cfg = DefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // the reset assertions also sample the reset
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [ApbAddrW-1:0] paddr_i,
+    input logic [ApbDataW-1:0] pwdata_i,
+    input logic [ApbStrbW-1:0] pstrb_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored
+    input logic [2:0] pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
+    output settings_t settings_o,
+    output cmd_t cmd_o,
+    input logic [OutstandW-1:0] outstanding_i,
+    input logic [NumEngines-1:0][LevelW-1:0] level_status_i,
+    input logic sweep_busy_i,
+    input train_events_t train_events_i,
+    input burst_events_t [NumEngines-1:0] burst_events_i,
+    input issue_events_t issue_events_i,
+    input fb_events_t fb_events_i
+);
+
+  // MAP
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4150_4601;
+  localparam int unsigned NumRows = NumLevels + 1;  // static row, then levels 0..4
+  localparam int unsigned NumEngineCounters = 9;
+  localparam int unsigned NumGlobalCounters = 7;
+
+  typedef enum logic [5:0] {
+    RegId       = 6'h00,
+    RegHwcfg    = 6'h01,
+    RegCtrl     = 6'h02,
+    RegCmd      = 6'h03,
+    RegStatus   = 6'h04,
+    RegLevels   = 6'h05,
+    RegIssue    = 6'h06,
+    RegAge      = 6'h07,
+    RegEpoch    = 6'h08,
+    RegFbthr    = 6'h09,
+    RegFbctl    = 6'h0A,
+    RegMeshceil = 6'h0B,
+    RegStride   = 6'h0C
+  } global_reg_e;
+
+  typedef enum logic [1:0] {
+    AreaGlobal        = 2'd0,
+    AreaEngine        = 2'd1,
+    AreaEngineCounter = 2'd2,
+    AreaGlobalCounter = 2'd3
+  } area_e;
+
+  // RESET VALUES
+  localparam level_row_t StaticReset = '{distance: 7'd16, degree: 4'd4, l2_fill: 1'b1};
+  localparam level_row_t [NumRows-1:0] RowReset = '{
+      '{distance: 7'd64, degree: 4'd8, l2_fill: 1'b1},
+      '{distance: 7'd32, degree: 4'd6, l2_fill: 1'b1},
+      '{distance: 7'd16, degree: 4'd4, l2_fill: 1'b1},
+      '{distance: 7'd8, degree: 4'd2, l2_fill: 1'b1},
+      '{distance: 7'd4, degree: 4'd1, l2_fill: 1'b1},
+      StaticReset
+  };
+  localparam logic [NumMesh-1:0][LevelW-1:0] MeshCeilingReset = '{3'd1, 3'd2, 3'd4, 3'd4};
+
+  // FIELD CHECKS
+  function automatic logic row_ok(input logic [DistW-1:0] distance, input logic [DegW-1:0] degree);
+    return distance >= 1 && distance <= DistW'(MaxDistance) && degree >= 1 &&
+           degree <= DegW'(MaxDegree);
+  endfunction
+
+  function automatic logic mesh_ok(input logic [ApbDataW-1:0] data);
+    logic ok;
+    ok = 1'b1;
+    for (int m = 0; m < NumMesh; m++) begin
+      if (data[4*m+:LevelW] > LevelW'(NumLevels - 1)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [ApbDataW-1:0] word_of(input level_row_t row);
+    return {15'd0, row.l2_fill, 4'd0, row.degree, 1'b0, row.distance};
+  endfunction
+
+  // GLOBAL SETTINGS
+  typedef struct packed {
+    logic                           region_2m;
+    logic [OutstandW-1:0]           cap;
+    logic [ConfW-1:0]               l2_fill_threshold;
+    logic [SampleShiftW-1:0]        llc_sample;
+    logic [AgeW-1:0]                age_limit;
+    logic [AgeW-1:0]                inflight_timeout;
+    logic [EpochW-1:0]              epoch_length;
+    logic [FracW-1:0]               accuracy_high;
+    logic [FracW-1:0]               accuracy_low;
+    logic [FracW-1:0]               lateness;
+    logic [FracW-1:0]               pollution;
+    logic [MinSamplesW-1:0]         min_samples;
+    logic [SampleShiftW-1:0]        level0_shift;
+    logic [PollClearW-1:0]          poll_clear_interval;
+    logic [NumMesh-1:0][LevelW-1:0] mesh_ceiling;
+    logic [ConfW-1:0]               stride_conf_threshold;
+  } global_settings_t;
+
+  // STATE
+  logic pready_q;
+  logic global_enable_q;
+  logic [NumEngines-1:0] engine_enable_q;  // CTRL bits, absent engines held at zero
+  logic [NumEngines-1:0] adaptive_q;
+  logic [NumEngines-1:0] active_q;  // global AND own enable
+  level_row_t [NumEngines-1:0][NumRows-1:0] rows_q;
+  logic timeout_q;
+  cmd_t cmd_q;
+  global_settings_t settings_q;
+
+  // DECODE
+  area_e area;
+  logic [1:0] block_engine;
+  logic [1:0] counter_engine;
+  logic [2:0] row_index;
+  logic [3:0] counter_index;
+  global_reg_e global_reg;
+
+  assign area = area_e'(paddr_i[9:8]);
+  assign block_engine = paddr_i[6:5];
+  assign counter_engine = paddr_i[7:6];
+  assign row_index = paddr_i[4:2];
+  assign counter_index = paddr_i[5:2];
+  assign global_reg = global_reg_e'(paddr_i[7:2]);
+
+  level_row_t write_row;
+
+  assign write_row = '{distance: pwdata_i[6:0], degree: pwdata_i[11:8], l2_fill: pwdata_i[16]};
+
+  logic mapped;
+  logic read_only;
+  logic value_ok;
+
+  always_comb begin
+    mapped = 1'b0;
+    if (paddr_i[1:0] == 2'b00 && paddr_i[11:10] == 2'b00) begin
+      unique case (area)
+        AreaGlobal: mapped = !paddr_i[7] && paddr_i[6:2] <= 5'(RegStride);
+        AreaEngine: mapped = !paddr_i[7] && row_index < 3'(NumRows) && EnginesBuilt[block_engine];
+        AreaEngineCounter:
+        mapped = counter_index < 4'(NumEngineCounters) && EnginesBuilt[counter_engine];
+        AreaGlobalCounter: mapped = paddr_i[7:2] < 6'(NumGlobalCounters);
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    read_only = 1'b1;
+    value_ok  = 1'b1;
+    unique case (area)
+      AreaGlobal: begin
+        read_only = 1'b0;
+        unique case (global_reg)
+          RegId, RegHwcfg, RegStatus, RegLevels: read_only = 1'b1;
+          RegIssue: value_ok = pwdata_i[5:0] >= 6'd1 && pwdata_i[5:0] <= 6'(MaxInflight);
+          RegAge: value_ok = pwdata_i[11:0] != '0 && pwdata_i[27:16] != '0;
+          RegEpoch: value_ok = pwdata_i[16:0] >= 17'(MinEpoch) && pwdata_i[16:0] <= 17'(MaxEpoch);
+          RegFbthr: value_ok = pwdata_i[15:8] <= pwdata_i[7:0];
+          RegFbctl: value_ok = pwdata_i[9:0] != '0 && pwdata_i[31:16] != '0;
+          RegMeshceil: value_ok = mesh_ok(pwdata_i);
+          RegStride: value_ok = pwdata_i[1:0] != '0;
+          default: value_ok = 1'b1;
+        endcase
+      end
+      AreaEngine: begin
+        read_only = 1'b0;
+        value_ok  = row_ok(write_row.distance, write_row.degree);
+      end
+      default: read_only = 1'b1;
+    endcase
+  end
+
+  // TRANSFER
+  logic access;
+  logic error;
+  logic write;
+  logic [ApbDataW-1:0] read_data;
+
+  assign access = psel_i && penable_i && pready_q;
+  assign error = !mapped || (pwrite_i && (read_only || pstrb_i != '1 || !value_ok));
+  assign write = access && pwrite_i && !error;
+
+  assign pready_o = pready_q;
+  assign pslverr_o = access && error;
+  assign prdata_o = (access && !pwrite_i && !error) ? read_data : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+    end
+  end
+
+  // GLOBAL REGISTERS
+  logic write_global;
+  logic write_ctrl;
+
+  assign write_global = write && area == AreaGlobal;
+  assign write_ctrl   = write_global && global_reg == RegCtrl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_enable_q <= 1'b1;
+      engine_enable_q <= EnginesBuilt;
+      adaptive_q <= EnginesBuilt;
+      active_q <= EnginesBuilt;
+      settings_q.region_2m <= 1'b1;
+    end else if (write_ctrl) begin
+      global_enable_q <= pwdata_i[0];
+      engine_enable_q <= pwdata_i[7:4] & EnginesBuilt;
+      adaptive_q <= pwdata_i[11:8] & EnginesBuilt;
+      active_q <= pwdata_i[7:4] & EnginesBuilt & {NumEngines{pwdata_i[0]}};
+      settings_q.region_2m <= pwdata_i[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settings_q.cap <= OutstandW'(MaxInflight);
+      settings_q.l2_fill_threshold <= ConfW'(1);
+      settings_q.llc_sample <= SampleShiftW'(4);
+      settings_q.age_limit <= AgeW'(32);
+      settings_q.inflight_timeout <= AgeW'(256);
+      settings_q.epoch_length <= EpochW'(4096);
+      settings_q.accuracy_high <= FracW'(192);
+      settings_q.accuracy_low <= FracW'(128);
+      settings_q.lateness <= FracW'(32);
+      settings_q.pollution <= FracW'(26);
+      settings_q.min_samples <= MinSamplesW'(32);
+      settings_q.level0_shift <= SampleShiftW'(3);
+      settings_q.poll_clear_interval <= PollClearW'(1024);
+      settings_q.mesh_ceiling <= MeshCeilingReset;
+      settings_q.stride_conf_threshold <= ConfW'(1);
+    end else if (write_global) begin
+      unique case (global_reg)
+        RegIssue: begin
+          settings_q.cap <= pwdata_i[5:0];
+          settings_q.l2_fill_threshold <= pwdata_i[9:8];
+          settings_q.llc_sample <= pwdata_i[14:12];
+        end
+        RegAge: begin
+          settings_q.age_limit <= pwdata_i[11:0];
+          settings_q.inflight_timeout <= pwdata_i[27:16];
+        end
+        RegEpoch:  settings_q.epoch_length <= pwdata_i[16:0];
+        RegFbthr: begin
+          settings_q.accuracy_high <= pwdata_i[7:0];
+          settings_q.accuracy_low <= pwdata_i[15:8];
+          settings_q.lateness <= pwdata_i[23:16];
+          settings_q.pollution <= pwdata_i[31:24];
+        end
+        RegFbctl: begin
+          settings_q.min_samples <= pwdata_i[9:0];
+          settings_q.level0_shift <= pwdata_i[14:12];
+          settings_q.poll_clear_interval <= pwdata_i[31:16];
+        end
+        RegMeshceil: begin
+          for (int m = 0; m < NumMesh; m++) settings_q.mesh_ceiling[m] <= pwdata_i[4*m+:LevelW];
+        end
+        RegStride: settings_q.stride_conf_threshold <= pwdata_i[1:0];
+        default:   ;
+      endcase
+    end
+  end
+
+  // ENGINE ROWS
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    if (EnginesBuilt[e]) begin : g_present
+      for (genvar r = 0; r < NumRows; r++) begin : g_row
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            rows_q[e][r] <= RowReset[r];
+          end else if (write && area == AreaEngine && block_engine == e && row_index == r) begin
+            rows_q[e][r] <= write_row;
+          end
+        end
+      end
+    end else begin : g_absent
+      assign rows_q[e] = RowReset;
+    end
+  end
+
+  // COMMANDS AND STICKY STATUS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q <= '0;
+    end else begin
+      cmd_q.flush <= write_global && global_reg == RegCmd && pwdata_i[0];
+      cmd_q.clear_counters <= write_global && global_reg == RegCmd && pwdata_i[1];
+      cmd_q.clear_timeout <= write_global && global_reg == RegCmd && pwdata_i[2];
+    end
+  end
+
+  // A timeout in the same cycle as the clear keeps the bit set, so no timeout is lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= 1'b0;
+    end else begin
+      timeout_q <= issue_events_i.timeout || (timeout_q && !cmd_q.clear_timeout);
+    end
+  end
+
+  assign cmd_o = cmd_q;
+
+  // SETTINGS
+  always_comb begin
+    settings_o.region_2m = settings_q.region_2m;
+    settings_o.cap = settings_q.cap;
+    settings_o.l2_fill_threshold = settings_q.l2_fill_threshold;
+    settings_o.llc_sample = settings_q.llc_sample;
+    settings_o.age_limit = settings_q.age_limit;
+    settings_o.inflight_timeout = settings_q.inflight_timeout;
+    settings_o.epoch_length = settings_q.epoch_length;
+    settings_o.accuracy_high = settings_q.accuracy_high;
+    settings_o.accuracy_low = settings_q.accuracy_low;
+    settings_o.lateness = settings_q.lateness;
+    settings_o.pollution = settings_q.pollution;
+    settings_o.min_samples = settings_q.min_samples;
+    settings_o.level0_shift = settings_q.level0_shift;
+    settings_o.poll_clear_interval = settings_q.poll_clear_interval;
+    settings_o.mesh_ceiling = settings_q.mesh_ceiling;
+    settings_o.stride_conf_threshold = settings_q.stride_conf_threshold;
+    for (int e = 0; e < NumEngines; e++) begin
+      settings_o.engine[e].enable = active_q[e];
+      settings_o.engine[e].adaptive = adaptive_q[e];
+      settings_o.engine[e].static_row = rows_q[e][0];
+      for (int l = 0; l < NumLevels; l++) begin
+        settings_o.engine[e].rows[l] = rows_q[e][l+1];
+      end
+    end
+  end
+
+  // COUNTERS
+  logic [NumEngines-1:0][NumEngineCounters-1:0][CounterW-1:0] engine_count;
+  logic [NumGlobalCounters-1:0][CounterW-1:0] global_count;
+
+  apf_counters #(
+      .NumEngineCounters(NumEngineCounters),
+      .NumGlobalCounters(NumGlobalCounters)
+  ) u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (cmd_q.clear_counters),
+      .train_events_i(train_events_i),
+      .burst_events_i(burst_events_i),
+      .issue_events_i(issue_events_i),
+      .fb_events_i   (fb_events_i),
+      .engine_count_o(engine_count),
+      .global_count_o(global_count)
+  );
+
+  // READ MUX
+  logic [ApbDataW-1:0] levels_word;
+
+  always_comb begin
+    levels_word = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      if (EnginesBuilt[e]) levels_word[4*e+:LevelW] = level_status_i[e];
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    unique case (area)
+      AreaGlobal: begin
+        unique case (global_reg)
+          RegId: read_data = IdValue;
+          RegHwcfg: read_data = ApbDataW'(EnginesBuilt);
+          RegCtrl:
+          read_data = ApbDataW'({
+            adaptive_q, engine_enable_q, 2'b00, settings_q.region_2m, global_enable_q
+          });
+          RegStatus: read_data = ApbDataW'({timeout_q, sweep_busy_i, 2'b00, outstanding_i});
+          RegLevels: read_data = levels_word;
+          RegIssue:
+          read_data = ApbDataW'({
+            settings_q.llc_sample, 2'b00, settings_q.l2_fill_threshold, 2'b00, settings_q.cap
+          });
+          RegAge: read_data = {4'd0, settings_q.inflight_timeout, 4'd0, settings_q.age_limit};
+          RegEpoch: read_data = ApbDataW'(settings_q.epoch_length);
+          RegFbthr:
+          read_data = {
+            settings_q.pollution,
+            settings_q.lateness,
+            settings_q.accuracy_low,
+            settings_q.accuracy_high
+          };
+          RegFbctl:
+          read_data = {
+            settings_q.poll_clear_interval,
+            1'b0,
+            settings_q.level0_shift,
+            2'b00,
+            settings_q.min_samples
+          };
+          RegMeshceil: begin
+            for (int m = 0; m < NumMesh; m++) begin
+              read_data[4*m+:LevelW] = settings_q.mesh_ceiling[m];
+            end
+          end
+          RegStride: read_data = ApbDataW'(settings_q.stride_conf_threshold);
+          default: read_data = '0;  // CMD and unmapped
+        endcase
+      end
+      AreaEngine: begin
+        if (row_index < 3'(NumRows)) read_data = word_of(rows_q[block_engine][row_index]);
+      end
+      AreaEngineCounter: begin
+        if (counter_index < 4'(NumEngineCounters)) begin
+          read_data = engine_count[counter_engine][counter_index];
+        end
+      end
+      AreaGlobalCounter: begin
+        if (paddr_i[7:2] < 6'(NumGlobalCounters)) read_data = global_count[paddr_i[7:2]];
+      end
+      default: read_data = '0;
+    endcase
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_pready_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !pready_o);
+
+  a_pready_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> pready_o);
+
+  a_slverr_access :
+  assert property (@(posedge clk_i) pslverr_o |-> psel_i && penable_i && pready_o);
+
+  a_prdata_idle :
+  assert property (@(posedge clk_i) !(psel_i && penable_i) |-> prdata_o == '0);
+
+  a_cmd_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_o != '0 |=> cmd_o == '0 || $past(
+      write_global && global_reg == RegCmd
+  ));
+
+  a_absent_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((active_q | engine_enable_q | adaptive_q) & ~EnginesBuilt) == '0);
+
+  a_global_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   settings_o.cap >= 1 && settings_o.cap <= OutstandW'(MaxInflight) &&
+                   settings_o.age_limit != '0 && settings_o.inflight_timeout != '0 &&
+                   settings_o.epoch_length >= EpochW'(MinEpoch) &&
+                   settings_o.epoch_length <= EpochW'(MaxEpoch) &&
+                   settings_o.accuracy_low <= settings_o.accuracy_high &&
+                   settings_o.min_samples != '0 && settings_o.poll_clear_interval != '0 &&
+                   settings_o.stride_conf_threshold != '0);
+
+  for (genvar m = 0; m < NumMesh; m++) begin : g_mesh_check
+    a_mesh_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     settings_o.mesh_ceiling[m] <= LevelW'(NumLevels - 1));
+  end
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_row_check
+    for (genvar r = 0; r < NumRows; r++) begin : g_row
+      a_row_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       rows_q[e][r].distance >= 1 &&
+                       rows_q[e][r].distance <= DistW'(MaxDistance) &&
+                       rows_q[e][r].degree >= 1 && rows_q[e][r].degree <= DegW'(MaxDegree));
+    end
+  end
+`endif
+
+endmodule
