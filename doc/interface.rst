@@ -262,6 +262,16 @@ of size ``R`` that contains ``A``), and the rest of the burst is dropped without
 counting. ``ahead`` still advances by ``count``. Every candidate of the burst
 carries the entry's confidence after the update and the trigger's region.
 
+Stream engine
+~~~~~~~~~~~~~
+
+The stream engine is not present in this version. One of its rules is fixed
+already, because the issue queue and the model depend on it: an access matches
+a tracker only when the access's own region size (2 MiB when the region mode
+is 2 MiB and ``large_page`` is set, else 4 KiB) equals the tracker's. An access
+through a 4 KiB mapping therefore never extends a 2 MiB tracker past its own
+page, and it allocates a tracker of its own instead.
+
 Levels and settings
 ~~~~~~~~~~~~~~~~~~~
 
@@ -649,6 +659,8 @@ Where requests meet
      - Order is free: the timeout may or may not be counted
    * - Counter clear and an event in one cycle
      - Clear wins
+   * - Timeout status clear and a timeout in one cycle
+     - The status bit stays set
    * - Register write and its use in one cycle
      - The old value is used
 

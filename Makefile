@@ -1,0 +1,51 @@
+SHELL := /bin/bash
+JOBS ?= $(shell nproc)
+BUILD := build
+export TMPDIR := /tmp
+
+VERILATOR := verilator
+UNIT_TESTS := stride issue
+MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
+
+.PHONY: ci lint elab test unit model-test mutants traces clean
+
+ci: lint elab test mutants
+
+# LINT AND ELABORATION
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/apf.f --top-module apf_top
+	slang -q -Werror -f rtl/apf.f --top apf_top
+
+elab:
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+# TESTS
+test: model-test unit sim-run
+
+model-test:
+	@mkdir -p $(BUILD)/model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
+	  -o $(BUILD)/model/test_model
+	$(BUILD)/model/test_model
+
+unit: $(UNIT_TESTS:%=unit-%)
+
+unit-%:
+	@mkdir -p $(BUILD)/unit
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  -f rtl/apf.f dv/unit/apf_$*_tb.sv --top-module apf_$*_tb \
+	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
+	$(BUILD)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+1
+
+include dv/sim.mk
+
+# MUTANTS
+mutants:
+	bash dv/mutants/run.sh
+
+# TRACES (outside CI: needs the RISC-V toolchain, unicorn and pyelftools)
+traces:
+	$(MAKE) -C dv/kernels
+
+clean:
+	rm -rf $(BUILD)

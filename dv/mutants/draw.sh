@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Draws mutant lines for one unit and appends them to mutants.tsv with an empty test column.
+# usage: draw.sh UNIT COUNT SEED FILE...
+set -euo pipefail
+unit=$1 count=$2 seed=$3
+shift 3
+table=$(dirname "$0")/mutants.tsv
+
+# Fixed operator list, tried in this order on each drawn line
+operators=(
+  '==#!='
+  '!=#=='
+  '&&#||'
+  '||#&&'
+  '>=#>'
+  '<=#<'
+  ' < # <= '
+  ' > # >= '
+  "1'b1#1'b0"
+  "1'b0#1'b1"
+  ' + # - '
+  ' - # + '
+  '!#'
+  '~#'
+)
+control_words='valid|ready|full|empty|enable|fire|hit|match|state|count|ptr|pointer|busy|flush|clear|free|alloc|accepted|drop|end|tick|sticky|level'
+
+next_id=$(awk -F'\t' 'NR > 1 { n++ } END { print n + 1 }' "$table")
+
+candidates() {
+  # Logic lines only: skip comments, declarations, assertions and port lists
+  awk -v unit="$unit" '
+    /ifndef SYNTHESIS/ { skip = 1 } /endif/ { skip = 0 }
+    !skip && /(==|!=|&&|\|\||>=|<=| < | > |1.b[01]| \+ | - |!|~)/ &&
+    !/^[[:space:]]*\/\// && !/^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|assert|a_)/ {
+      print FILENAME ":" FNR
+    }' "$@"
+}
+
+pick() {
+  local pool=$1 n=$2
+  shuf -n "$n" --random-source=<(yes "$seed") <<< "$pool"
+}
+
+all=$(candidates "$@")
+control=$(while IFS=: read -r file line; do
+  sed -n "${line}p" "$file" | grep -Eqi "$control_words" && echo "$file:$line"
+done <<< "$all" || true)
+data=$(grep -vxF -f <(printf '%s\n' "$control") <<< "$all" || true)
+
+half=$(( (count + 1) / 2 ))
+{ pick "$control" "$half"; pick "$data" "$(( count - half ))"; } | while IFS=: read -r file line; do
+  text=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+  kind=data
+  grep -Eqi "$control_words" <<< "$text" && kind=control
+  for op in "${operators[@]}"; do
+    old=${op%%#*} new=${op#*#}
+    if [[ "$text" == *"$old"* ]]; then
+      mutated=${text/"$old"/"$new"}
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$kind" "$file" "$line" "$text" "$mutated" >> "$table"
+      next_id=$(( next_id + 1 ))
+      break
+    fi
+  done
+done
