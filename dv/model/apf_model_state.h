@@ -1,0 +1,223 @@
+#ifndef APF_MODEL_STATE_H
+#define APF_MODEL_STATE_H
+
+#include <stdint.h>
+
+#include "apf_regs.h"
+
+// SIZES
+#define LINE_MASK ((1ull << 46) - 1)
+#define ADDR24_MASK 0xFFFFFFu
+#define RECENT_LINES 32
+#define STRIDE_SETS 32
+#define STRIDE_WAYS 8
+#define RECENT_ISSUES 64
+#define POLLUTION_WORDS 64
+#define EPOCH_COUNT_MAX 0xFFFFFFu
+#define TICK_CYCLES 16
+#define GENERATION_ACCESS 16
+#define MAX_BURST 8
+#define LINE_BUCKETS 65536
+#define FREED_RING 16
+
+// MODEL CHOICES
+// Readings of open points and timing bounds, one switch each
+#define MISS_TESTS_BEFORE_FILTER 1   // filtered misses also test the pollution filter
+#define ABSENT_BIT_WRITE_ERROR 0     // 1 makes a set enable bit of an absent engine an error
+#define CHECK_WINDOW_CYCLES 48       // latest candidate check after its access
+#define CANDIDATE_MARGIN_CYCLES 128  // added to two queue age limits
+#define FREE_SLACK_CYCLES 4          // fill done this close before a check is ambiguous
+#define FLUSH_PIPE_CYCLES 8          // accesses this close before a flush may survive it
+#define CAP_SLACK_CYCLES 3           // cap values this many cycles back still count
+#define LOAD_SLACK_CYCLES 4          // output register load before the handshake, exact mode
+#define TIMEOUT_SLACK_CYCLES 8       // timeout detection and free latency
+#define QUIET_CYCLES 32              // STATUS is checked after this many idle cycles
+#define LEVEL_SETTLE_CYCLES 8        // LEVELS is not checked this soon after a boundary
+
+// ENGINE COUNTER SLOTS
+enum { ENG_ISSUED, ENG_USEFUL, ENG_LATE, ENG_USELESS, ENG_SLOTS };
+
+// PREDICTION STATES
+enum { PRED_FIRM, PRED_OPTIONAL, PRED_CONDITIONAL, PRED_FLUSHED, PRED_DEAD };
+
+typedef struct {
+  int valid;
+  uint32_t tag;
+  uint32_t last;
+  int32_t stride;
+  int conf;
+  int ahead;
+} stride_entry_t;
+
+typedef struct {
+  uint64_t line;
+  uint64_t cycle;
+  uint64_t chain;  // seq + 1 of the next older candidate in the bucket
+  uint8_t source;
+  uint8_t conf;
+  uint8_t fill;
+  uint8_t consumed;
+  uint8_t explained;
+} candidate_t;
+
+typedef struct {
+  uint64_t line;
+  uint64_t cycle;
+  uint8_t state;
+  uint8_t alternatives;
+  uint8_t source[4];
+  uint8_t conf[4];
+  uint8_t fill[4];
+} prediction_t;
+
+typedef struct {
+  uint64_t line;
+  uint64_t taken;
+  uint64_t load_low;
+} inflight_t;
+
+typedef struct {
+  uint64_t lo;
+  uint64_t hi;
+} countset_t;
+
+typedef struct {
+  int ready;
+  uint64_t cycle;
+  int exact;
+  char error[256];
+  uint64_t last_event;
+
+  // SETTINGS
+  uint32_t ctrl;
+  uint32_t issue;
+  uint32_t age;
+  uint32_t epoch_length;
+  uint32_t fbthr;
+  uint32_t fbctl;
+  uint32_t meshceil;
+  uint32_t stride_cfg;
+  uint32_t row_static;
+  uint32_t row_level[APF_NUM_LEVELS];
+  uint32_t age_limit_peak;
+  uint32_t timeout_floor;
+  uint32_t timeout_peak;
+  uint32_t llc_shift_old;
+  uint64_t llc_shift_changed;
+  uint32_t cap_history[CAP_SLACK_CYCLES + 1];
+  uint32_t cap_peak;
+
+  // COUNTERS
+  uint32_t engine_counter[APF_NUM_ENGINES][ENG_SLOTS];
+  uint32_t demand;
+  uint32_t filtered;
+  uint32_t pollution_hits;
+  uint32_t spurious;
+  uint32_t epochs;
+  int counters_cleared;
+
+  // FRONT END
+  uint64_t recent_line[RECENT_LINES];
+  int recent_valid[RECENT_LINES];
+  int recent_next;
+
+  // STRIDE ENGINE
+  stride_entry_t table[STRIDE_SETS][STRIDE_WAYS];
+  uint8_t plru[STRIDE_SETS];
+  uint32_t sample_counter;
+
+  // EPOCHS AND LEVELS
+  uint32_t epoch_accesses;
+  int first_epoch;
+  int boundary;
+  int boundary_seen;
+  uint64_t last_boundary;
+  uint32_t issued[APF_NUM_ENGINES];
+  uint32_t useful[APF_NUM_ENGINES];
+  uint32_t late[APF_NUM_ENGINES];
+  uint32_t misses;
+  uint32_t pollution;
+  uint32_t next_misses;
+  uint32_t next_pollution;
+  int mesh_max;
+  int level[APF_NUM_ENGINES];
+  int level_active[APF_NUM_ENGINES];
+
+  // POLLUTION FILTER
+  uint64_t pollution_bits[POLLUTION_WORDS];
+  uint32_t inserts;
+
+  // CANDIDATES
+  candidate_t *candidates;
+  uint64_t candidate_capacity;
+  uint64_t candidate_head;
+  uint64_t candidate_resolve;
+  uint64_t candidate_open;
+  uint64_t candidate_tail;
+  uint64_t candidate_bucket[LINE_BUCKETS];
+  uint64_t unexplained;
+
+  // PREDICTED SEQUENCE
+  prediction_t *predictions;
+  uint64_t prediction_capacity;
+  uint64_t prediction_head;
+  uint64_t prediction_tail;
+  uint16_t prediction_bucket[LINE_BUCKETS];
+  uint64_t prediction_live;
+  uint64_t prediction_firm;
+  uint64_t prediction_conditional;
+
+  // RECENT ISSUES
+  uint64_t history[RECENT_ISSUES];
+  int history_count;
+  int history_next;
+  uint8_t history_bucket[LINE_BUCKETS];
+
+  // IN FLIGHT
+  inflight_t *inflight;
+  int inflight_count;
+  int inflight_capacity;
+  uint16_t inflight_bucket[LINE_BUCKETS];
+  uint64_t freed_line[FREED_RING];
+  uint64_t freed_cycle[FREED_RING];
+  int freed_valid[FREED_RING];
+  int freed_next;
+
+  // ISSUE ORDER
+  uint64_t last_issue;
+  countset_t llc_counts;
+  uint64_t flush_cycle;
+  int flushed;
+  int flush_survivor;
+
+  // TIMEOUT STATUS
+  int timeout_possible;
+  int timeout_certain;
+  uint64_t timeout_clear_cycle;
+} model_t;
+
+extern model_t m;
+
+// SHARED HELPERS
+uint32_t line_bucket(uint64_t line);
+void model_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
+void counter_add(uint32_t *counter);
+void epoch_add(uint32_t *count);
+int engine_enabled(int engine);
+uint32_t setting_cap(void);
+uint32_t setting_llc_shift(void);
+uint32_t setting_age_limit(void);
+uint32_t setting_timeout(void);
+
+// ISSUE SIDE
+void issue_reset(void);
+void issue_reset_predictions(void);
+void issue_flush(void);
+void issue_disable(void);
+void issue_end_cycle(void);
+void candidate_add(uint64_t line, int source, int conf, int fill);
+void prediction_add(uint64_t line, int source, int conf, int fill);
+void fill_done(uint64_t line);
+int status_read(uint32_t *data);
+
+#endif

@@ -1,0 +1,637 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <time.h>
+
+#include "apf_model.h"
+
+static int passed;
+static int failed;
+static int mesh_level;
+static uint64_t filler_index;
+
+// CHECKS
+static void expect(int condition, const char *name) {
+  if (condition) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL %s (%s)\n", name, apf_model_last_error());
+}
+
+static void expect_value(uint64_t got, uint64_t want, const char *name) {
+  if (got == want) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL %s: got 0x%llx, want 0x%llx\n", name, (unsigned long long)got, (unsigned long long)want);
+}
+
+// PORT HELPERS
+static void end_cycle(void) {
+  apf_model_mesh(mesh_level);
+  apf_model_end_cycle();
+}
+
+static void idle(int cycles) {
+  for (int i = 0; i < cycles; i++) end_cycle();
+}
+
+static void start(int exact) {
+  apf_model_reset();
+  apf_model_set_exact(exact);
+  mesh_level = 0;
+}
+
+static int write_cycle(uint32_t addr, uint32_t data) {
+  int error = apf_model_apb_write(addr, data, 0xF);
+  end_cycle();
+  return error;
+}
+
+static int read_status(uint32_t addr, uint32_t *data) {
+  int result = apf_model_apb_read(addr, data);
+  end_cycle();
+  return result;
+}
+
+static void expect_read(uint32_t addr, uint32_t want, const char *name) {
+  uint32_t data;
+  int result = read_status(addr, &data);
+  expect_value((uint64_t)result, 0, name);
+  expect_value(data, want, name);
+}
+
+static void access_at(uint64_t pc, uint64_t addr, int large_page) {
+  apf_model_train(0, pc, addr, 0, large_page);
+  end_cycle();
+}
+
+static int issue_cycle(uint64_t line, int fill, int conf) {
+  int error = apf_model_issue(line, fill, 0, conf);
+  end_cycle();
+  return error;
+}
+
+static void fill_cycle(uint64_t line) {
+  apf_model_feedback(0, line, 0, 0, 0);
+  end_cycle();
+}
+
+// One access on a PC of its own, on a line of its own
+static void filler(int kind) {
+  apf_model_train(0, 0x100000 + 4 * filler_index, 0x10000000 + 64 * filler_index, kind, 0);
+  filler_index++;
+}
+
+// Accesses base + 64 * i for i in first..last, one a cycle, in a 2 MiB region
+static void stream(uint64_t pc, uint64_t base, int first, int last) {
+  for (int i = first; i <= last; i++) access_at(pc, base + 64 * (uint64_t)i, 1);
+}
+
+// Candidate j of such a stream from access 2 on (reset rows, level 2)
+static int stream_conf(int j) { return j <= 6 ? 1 : j <= 10 ? 2 : 3; }
+
+// REGISTERS
+static void test_reset_values(void) {
+  static const uint32_t table[][2] = {
+      {0x000, 0x41504601}, {0x004, 0x1},        {0x008, 0x113},      {0x00C, 0x0},        {0x014, 0x2},
+      {0x018, 0x4130},     {0x01C, 0x01000020}, {0x020, 0x1000},     {0x024, 0x1A2080C0}, {0x028, 0x04003020},
+      {0x02C, 0x1244},     {0x030, 0x1},        {0x100, 0x10410},    {0x104, 0x10104},    {0x108, 0x10208},
+      {0x10C, 0x10410},    {0x110, 0x10620},    {0x114, 0x10840},    {0x200, 0},          {0x204, 0},
+      {0x208, 0},          {0x20C, 0},          {0x210, 0},          {0x300, 0},          {0x304, 0},
+      {0x308, 0},          {0x30C, 0},          {0x318, 0},
+  };
+  start(0);
+  for (unsigned i = 0; i < sizeof table / sizeof table[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "reset value at 0x%03x", table[i][0]);
+    expect_read(table[i][0], table[i][1], name);
+  }
+
+  static const uint32_t unpredictable[] = {0x214, 0x218, 0x21C, 0x220, 0x310, 0x314};
+  for (unsigned i = 0; i < sizeof unpredictable / sizeof unpredictable[0]; i++) {
+    uint32_t data;
+    expect_value((uint64_t)read_status(unpredictable[i], &data), 2, "drop and age-out counters unpredictable");
+  }
+
+  uint32_t data;
+  start(0);
+  expect_value((uint64_t)read_status(0x010, &data), 2, "STATUS unchecked right after reset");
+  idle(40);
+  expect_read(0x010, 0, "STATUS after reset");
+}
+
+static void test_apb_errors(void) {
+  static const uint32_t unmapped[] = {0x002, 0x034, 0x118, 0x11C, 0x120, 0x140, 0x17C,
+                                      0x224, 0x240, 0x2C0, 0x31C, 0x400, 0xFFC};
+  uint32_t data;
+  start(0);
+  for (unsigned i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "read of unmapped 0x%03x", unmapped[i]);
+    data = 1;
+    expect_value((uint64_t)read_status(unmapped[i], &data), 1, name);
+    expect_value(data, 0, name);
+    expect_value((uint64_t)write_cycle(unmapped[i], 0x10410), 1, name);
+  }
+
+  static const uint32_t read_only[] = {0x000, 0x004, 0x010, 0x014, 0x200, 0x210, 0x220, 0x300, 0x318};
+  for (unsigned i = 0; i < sizeof read_only / sizeof read_only[0]; i++)
+    expect_value((uint64_t)write_cycle(read_only[i], 0), 1, "write of a read-only register");
+
+  expect_value((uint64_t)apf_model_apb_write(0x008, 0x0, 0x7), 1, "partial write");
+  end_cycle();
+  expect_read(0x008, 0x113, "partial write changes nothing");
+
+  static const uint32_t bad[][2] = {
+      {0x018, 0x4100},     {0x018, 0x4131},     {0x01C, 0x01000000}, {0x01C, 0x00000020},
+      {0x020, 1023},       {0x020, 65537},      {0x024, 0x1A20C880}, {0x028, 0x04003000},
+      {0x028, 0x00003020}, {0x02C, 0x1245},     {0x02C, 0x5244},     {0x030, 0x0},
+      {0x100, 0x10400},    {0x100, 0x10441},    {0x104, 0x10004},    {0x114, 0x10940},
+  };
+  for (unsigned i = 0; i < sizeof bad / sizeof bad[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "out of range 0x%08x at 0x%03x", bad[i][1], bad[i][0]);
+    expect_value((uint64_t)write_cycle(bad[i][0], bad[i][1]), 1, name);
+  }
+  expect_read(0x018, 0x4130, "ISSUE unchanged after bad writes");
+  expect_read(0x024, 0x1A2080C0, "FBTHR unchanged after bad writes");
+  expect_read(0x100, 0x10410, "STATIC unchanged after bad writes");
+
+  static const uint32_t good[][3] = {
+      {0x018, 0xFFFF8030, 0x0030},  {0x018, 0x7301, 0x7301},     {0x020, 1024, 1024},
+      {0x020, 65536, 65536},        {0x024, 0x1A208080, 0x1A208080}, {0x02C, 0x4444, 0x4444},
+      {0x030, 3, 3},                {0x100, 0x10840, 0x10840},   {0x104, 0xFFFEF101, 0x00000101},
+      {0x008, 0xFFFFFFFF, 0x113},   {0x008, 0x0, 0x0},           {0x00C, 0x0, 0x0},
+  };
+  for (unsigned i = 0; i < sizeof good / sizeof good[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "write 0x%08x at 0x%03x", good[i][1], good[i][0]);
+    expect_value((uint64_t)write_cycle(good[i][0], good[i][1]), 0, name);
+    expect_read(good[i][0], good[i][2], name);
+  }
+}
+
+// STRIDE ENGINE
+static void test_stride_trigger(void) {
+  start(1);
+  access_at(0x1000, 0x10000, 0);
+  access_at(0x1000, 0x10080, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "no trigger before the third access");
+  access_at(0x1000, 0x10100, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 4, "A, A+s, A+2s trigger four candidates");
+  expect(issue_cycle(0x406, 0, 1) == 0, "first candidate");
+  expect(issue_cycle(0x408, 0, 1) == 0, "second candidate");
+  expect(issue_cycle(0x40A, 0, 1) == 0, "third candidate");
+  expect(issue_cycle(0x40C, 0, 1) == 0, "fourth candidate");
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "burst drained");
+
+  access_at(0x1000, 0x10180, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 4, "second trigger runs ahead");
+  expect(issue_cycle(0x410, 0, 2) != 0, "out of order issue is caught");
+  expect(issue_cycle(0x40E, 0, 2) == 0, "ahead 3 gives k = 4");
+  expect(issue_cycle(0x412, 0, 2) == 0, "k = 6");
+  expect(issue_cycle(0x414, 0, 2) == 0, "k = 7");
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "second burst drained");
+}
+
+static void test_stride_region(void) {
+  start(1);
+  access_at(0x2000, 0x20C00, 0);
+  access_at(0x2000, 0x20D00, 0);
+  access_at(0x2000, 0x20E00, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 1, "burst stops at the 4 KiB page end");
+  access_at(0x2000, 0x20F00, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 1, "ahead still advanced past the page");
+  access_at(0x2000, 0x21000, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 5, "new page resets ahead");
+  expect(issue_cycle(0x83C, 0, 1) == 0, "last line of the first page");
+  expect(issue_cycle(0x844, 0, 3) == 0, "first line of the new page burst");
+  expect(issue_cycle(0x848, 0, 3) == 0, "new page k = 2");
+  expect(issue_cycle(0x84C, 0, 3) == 0, "new page k = 3");
+  expect(issue_cycle(0x850, 0, 3) == 0, "new page k = 4");
+
+  access_at(0x3000, 0x40C00, 1);
+  access_at(0x3000, 0x40D00, 1);
+  access_at(0x3000, 0x40E00, 1);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 4, "2 MiB region crosses the 4 KiB page");
+  expect(issue_cycle(0x103C, 0, 1) == 0, "2 MiB k = 1");
+  expect(issue_cycle(0x1040, 0, 1) == 0, "2 MiB k = 2");
+  expect(issue_cycle(0x1044, 0, 1) == 0, "2 MiB k = 3");
+  expect(issue_cycle(0x1048, 0, 1) == 0, "2 MiB k = 4");
+
+  expect_value((uint64_t)write_cycle(0x008, 0x111), 0, "4 KiB region mode");
+  access_at(0x4000, 0x60C00, 1);
+  access_at(0x4000, 0x60D00, 1);
+  access_at(0x4000, 0x60E00, 1);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 1, "large page in 4 KiB mode stops at the page");
+}
+
+static void test_stride_subline(void) {
+  start(1);
+  access_at(0x4000, 0x50030, 0);
+  access_at(0x4000, 0x50050, 0);
+  access_at(0x4000, 0x50090, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 4, "stride 32 confirms on the next line");
+  expect(issue_cycle(0x1403, 0, 1) == 0, "sub-line step k = 1");
+  expect(issue_cycle(0x1404, 0, 1) == 0, "sub-line step k = 2");
+  expect(issue_cycle(0x1405, 0, 1) == 0, "sub-line step k = 3");
+  expect(issue_cycle(0x1406, 0, 1) == 0, "sub-line step k = 4");
+
+  start(1);
+  expect_value((uint64_t)write_cycle(0x030, 2), 0, "confidence threshold 2");
+  access_at(0x6000, 0x70000, 0);
+  access_at(0x6000, 0x70100, 0);
+  access_at(0x6000, 0x70200, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "threshold 2 needs another match");
+  access_at(0x6000, 0x70300, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 4, "threshold 2 triggers on the fourth");
+}
+
+// Nine PCs in set 5; the ninth evicts way 0, the next allocation way 4
+static void test_stride_plru(void) {
+  start(1);
+  for (uint64_t i = 0; i <= 8; i++) access_at((5 + 32 * i) << 2, 0x100000 * (i + 1), 0);
+  access_at(5 << 2, 0x100000 + 0x80, 0);
+  access_at(5 << 2, 0x100000 + 0x100, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "first PC was the victim");
+  access_at(5 << 2, 0x100000 + 0x180, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 4, "first PC trains again");
+  access_at((5 + 32) << 2, 0x200000 + 0x80, 0);
+  access_at((5 + 32) << 2, 0x200000 + 0x100, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 8, "second PC kept its entry");
+  access_at((5 + 128) << 2, 0x500000 + 0x80, 0);
+  access_at((5 + 128) << 2, 0x500000 + 0x100, 0);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 8, "fifth PC was the second victim");
+}
+
+// ISSUE CHECKS
+static void test_issue_rules(void) {
+  uint64_t base = 0x4000000 >> 6;
+  start(0);
+  stream(0x7000, 0x4000000, 0, 2);
+  expect(issue_cycle(base + 100, 0, 1) != 0, "line that is no candidate");
+  expect(issue_cycle(base + 3, 0, 1) == 0, "candidate issues");
+  expect(issue_cycle(base + 3, 0, 1) != 0, "line in flight");
+  fill_cycle(base + 3);
+  expect(issue_cycle(base + 3, 0, 1) != 0, "line among the last 64");
+  expect(issue_cycle(base + 4, 0, 2) != 0, "wrong confidence");
+  expect(issue_cycle(base + 5, 1, 1) != 0, "LLC fill for an L2 candidate");
+  expect(apf_model_issue(base + 6, 0, 0, 1) == 0, "candidate issues with its fill done");
+  apf_model_feedback(0, base + 6, 0, 0, 0);
+  end_cycle();
+  fill_cycle(base + 6);
+  expect_read(0x30C, 1, "fill done in the handshake cycle is spurious");
+
+  start(0);
+  expect_value((uint64_t)write_cycle(0x018, 0x4101), 0, "cap 1");
+  idle(5);
+  stream(0x7000, 0x4000000, 0, 2);
+  expect(issue_cycle(base + 3, 0, 1) == 0, "first request under cap 1");
+  expect(issue_cycle(base + 4, 0, 1) != 0, "second request over cap 1");
+  fill_cycle(base + 3);
+  fill_cycle(base + 4);
+  idle(2);
+  expect(issue_cycle(base + 5, 0, 1) == 0, "token returned");
+
+  start(0);
+  expect_value((uint64_t)write_cycle(0x018, 0x1330), 0, "L2-fill threshold 3, LLC sampling shift 1");
+  stream(0x7000, 0x4000000, 0, 2);
+  expect(issue_cycle(base + 3, 1, 1) != 0, "first LLC-only load is sampled");
+  expect(issue_cycle(base + 4, 0, 1) == 0, "sampled load fills the L2");
+  expect(issue_cycle(base + 5, 0, 1) != 0, "second LLC-only load is not sampled");
+  expect(issue_cycle(base + 6, 1, 1) == 0, "unsampled load fills the LLC");
+}
+
+static void test_counters(void) {
+  start(0);
+  apf_model_train(0, 0x40, 0x1000, 0, 0);
+  apf_model_train(1, 0x40, 0x1010, 0, 0);
+  end_cycle();
+  access_at(0x40, 0x1020, 0);
+  expect_read(0x300, 3, "demand accesses");
+  expect_read(0x304, 2, "filtered repeats");
+
+  apf_model_apb_write(0x00C, 0x2, 0xF);
+  apf_model_train(0, 0x40, 0x2000, 0, 0);
+  end_cycle();
+  expect_read(0x300, 0, "clear wins over an access");
+  access_at(0x40, 0x3000, 0);
+  expect_read(0x300, 1, "counting after a clear");
+
+  for (int kind = 1; kind <= 3; kind++) {
+    for (int i = 0; i < kind; i++) {
+      apf_model_feedback(kind, 0x77, 0, 0, 0);
+      end_cycle();
+    }
+  }
+  apf_model_feedback(1, 0x77, 1, 0, 0);
+  end_cycle();
+  expect_read(0x204, 3, "useful counts first use and late merge");
+  expect_read(0x208, 1, "late");
+  expect_read(0x20C, 3, "useless");
+  fill_cycle(0x55);
+  expect_read(0x30C, 1, "spurious fill done");
+  expect_value(apf_model_counter(0x204), 3, "counter query");
+  expect_value(apf_model_counter(0x300), 1, "counter query global");
+}
+
+static void test_flush(void) {
+  uint64_t base = 0x4000000 >> 6;
+  start(0);
+  stream(0x7000, 0x4000000, 0, 2);
+  expect(issue_cycle(base + 3, 0, 1) == 0, "issue before flush");
+  idle(2);
+  apf_model_apb_write(0x00C, 0x1, 0xF);
+  apf_model_feedback(0, base + 3, 0, 0, 0);
+  end_cycle();
+  expect_read(0x30C, 1, "flush and fill done in one cycle");
+
+  start(1);
+  stream(0x7000, 0x4000000, 0, 2);
+  idle(10);
+  expect_value((uint64_t)write_cycle(0x00C, 0x1), 0, "flush");
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "flush leaves nothing due");
+  expect(issue_cycle(base + 3, 0, 1) == 0, "kept output register issues");
+  expect(issue_cycle(base + 4, 0, 1) != 0, "flushed candidate never issues");
+
+  start(1);
+  stream(0x7000, 0x4000000, 0, 2);
+  expect_value((uint64_t)write_cycle(0x008, 0x103), 0, "disable the stride engine");
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "disable drops the burst");
+  expect(issue_cycle(base + 3, 0, 1) == 0, "queued candidate may still issue");
+  stream(0x7000, 0x4000000, 3, 6);
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "disabled engine does not train");
+}
+
+// Line X of a stream stays in flight past 64 later issues, then a second
+// stream proposes it again; its fill done decides.
+static void run_refetch(int fill_delay, int issue_again) {
+  uint64_t base = 0x4000000 >> 6;
+  start(1);
+  stream(0x7000, 0x4000000, 0, 54);
+  expect(issue_cycle(base + 3, 0, 1) == 0, "refetch: X issues");
+  for (int j = 4; j <= 70; j++) {
+    expect(issue_cycle(base + (uint64_t)j, 0, stream_conf(j)) == 0, "refetch: stream issues");
+    fill_cycle(base + (uint64_t)j);
+  }
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "refetch: first stream drained");
+
+  access_at(0x9000, 0x4000000, 1);
+  access_at(0x9000, 0x4000040, 1);
+  apf_model_train(0, 0x9000, 0x4000080, 0, 1);
+  if (fill_delay == 0) apf_model_feedback(0, base + 3, 0, 0, 0);
+  end_cycle();
+  if (fill_delay > 0) {
+    idle(fill_delay);
+    fill_cycle(base + 3);
+  }
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 3, "refetch: three lines due again");
+  if (issue_again) {
+    int error = issue_cycle(base + 3, 0, 1);
+    if (fill_delay < 48) expect(error == 0, "refetch: X freed around its check may issue");
+    else expect(error != 0, "refetch: X freed long after its check is not issued");
+  }
+  for (int j = 4; j <= 6; j++) expect(issue_cycle(base + (uint64_t)j, 0, 1) == 0, "refetch: lines due again");
+  expect_value((uint64_t)apf_model_outstanding_candidates(), 0, "refetch: drained");
+}
+
+static void test_refetch(void) {
+  run_refetch(0, 1);
+  run_refetch(0, 0);
+  run_refetch(2, 1);
+  run_refetch(2, 0);
+  run_refetch(100, 1);
+}
+
+static void test_status(void) {
+  uint64_t base = 0x4000000 >> 6;
+  uint32_t data;
+  start(1);
+  expect_value((uint64_t)write_cycle(0x01C, 0x00010020), 0, "in-flight timeout 1 tick");
+  idle(2);
+  stream(0x7000, 0x4000000, 0, 2);
+  for (int j = 3; j <= 6; j++) expect(issue_cycle(base + (uint64_t)j, 0, 1) == 0, "status: issue");
+  for (int j = 4; j <= 6; j++) fill_cycle(base + (uint64_t)j);
+  expect_value((uint64_t)read_status(0x010, &data), 2, "STATUS unchecked while busy");
+  idle(40);
+  expect_read(0x010, 0x201, "one in flight and timed out");
+  expect_value((uint64_t)write_cycle(0x00C, 0x4), 0, "clear timeout status");
+  idle(40);
+  expect_read(0x010, 0x001, "timeout status cleared, no new timeout");
+  fill_cycle(base + 3);
+  idle(40);
+  expect_read(0x010, 0x000, "nothing in flight");
+}
+
+static void test_status_relaxed(void) {
+  uint64_t base = 0x4000000 >> 6;
+  uint32_t data;
+  start(0);
+  stream(0x7000, 0x4000000, 0, 2);
+  for (int j = 3; j <= 6; j++) expect(issue_cycle(base + (uint64_t)j, 0, 1) == 0, "relaxed: issue");
+  for (int j = 3; j <= 5; j++) fill_cycle(base + (uint64_t)j);
+  idle(40);
+  expect_read(0x010, 0x001, "relaxed: one in flight");
+  fill_cycle(base + 6);
+  stream(0x9000, 0x4000000, 0, 2);
+  idle(60);
+  expect_read(0x010, 0x000, "relaxed: repeated lines explained by the recent-issue filter");
+  stream(0x9400, 0x8000000, 0, 2);
+  idle(100);
+  expect_value((uint64_t)read_status(0x010, &data), 2, "relaxed: a request may wait at a stalled port");
+}
+
+// POLLUTION FILTER
+static void test_pollution(void) {
+  uint64_t victim = 0x12345;
+  start(0);
+  apf_model_train(0, 0x40, victim << 6, 1, 0);
+  apf_model_feedback(0, 0x999, 0, 1, victim);
+  end_cycle();
+  apf_model_train(0, 0x40, (victim ^ 0x1001) << 6, 1, 0);
+  end_cycle();
+  apf_model_train(0, 0x40, (victim ^ 0x2002) << 6, 1, 0);
+  end_cycle();
+  expect_read(0x308, 1, "miss sees only earlier inserts and clears the bit");
+
+  apf_model_feedback(0, 0x999, 0, 1, victim);
+  end_cycle();
+  apf_model_train(0, 0x40, (victim ^ 0x3003) << 6, 1, 0);
+  apf_model_train(1, 0x40, (victim ^ 0x4004) << 6, 1, 0);
+  end_cycle();
+  expect_read(0x308, 2, "lane 0 tests before lane 1");
+
+  start(0);
+  expect_value((uint64_t)write_cycle(0x028, 0x00023020), 0, "clear interval 2");
+  apf_model_feedback(0, 0x999, 0, 1, 0x100);
+  end_cycle();
+  apf_model_feedback(0, 0x999, 0, 1, 0x200);
+  end_cycle();
+  apf_model_train(0, 0x40, 0x100ull << 6, 1, 0);
+  apf_model_train(1, 0x40, 0x200ull << 6, 1, 0);
+  end_cycle();
+  expect_read(0x308, 0, "second insert clears the filter and is lost");
+  apf_model_feedback(0, 0x999, 0, 1, 0x300);
+  end_cycle();
+  apf_model_train(0, 0x40, 0x300ull << 6, 1, 0);
+  end_cycle();
+  expect_read(0x308, 1, "insert after the clear");
+  expect_read(0x30C, 3, "victim fill dones without a request are spurious");
+}
+
+// LEVELS
+static void run_epoch(int issues, int first_uses, int late_merges, int misses, int pollution_hits) {
+  for (int cycle = 0; cycle < 1024; cycle++) {
+    int kind = cycle >= 10 && cycle < 10 + misses ? 1 : 0;
+    filler(kind);
+    int take = cycle < issues - 1 || (issues > 0 && cycle == 1023);
+    if (take) apf_model_issue(0x3000000 + filler_index, 0, 0, 1);
+    if (cycle < pollution_hits)
+      apf_model_feedback(0, 0x999, 0, 1, (0x10000000 >> 6) + filler_index - 1 + 10);
+    else if (cycle >= 100 && cycle < 100 + late_merges)
+      apf_model_feedback(1, 0x77, 0, 0, 0);
+    else if (cycle >= 200 && cycle < 200 + first_uses)
+      apf_model_feedback(2, 0x77, 0, 0, 0);
+    end_cycle();
+  }
+}
+
+static void test_levels(void) {
+  uint32_t data;
+  start(0);
+  filler_index = 0;
+  expect_value((uint64_t)write_cycle(0x020, 1024), 0, "epoch 1024");
+
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "inaccurate steps down");
+  expect_value((uint64_t)read_status(0x014, &data), 2, "LEVELS unchecked next to a boundary");
+  idle(9);
+  expect_read(0x014, 1, "LEVELS after a boundary");
+  idle(2);
+
+  run_epoch(40, 40, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "accurate, not late, stays");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 2, "accurate and late climbs");
+  mesh_level = 3;
+  run_epoch(40, 0, 40, 0, 0);
+  mesh_level = 0;
+  expect_value((uint64_t)apf_model_level(0), 1, "mesh ceiling 1 steps down");
+
+  expect_value((uint64_t)write_cycle(0x008, 0x013), 0, "static mode");
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "static engine never moves");
+  expect_value((uint64_t)write_cycle(0x008, 0x113), 0, "adaptive mode");
+  run_epoch(10, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "too few samples");
+  run_epoch(40, 25, 0, 10, 2);
+  expect_value((uint64_t)apf_model_level(0), 0, "polluting and not accurate steps down");
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 0, "level floor 0");
+  run_epoch(40, 40, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "accurate at level 0 climbs");
+  run_epoch(40, 25, 0, 10, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "between thresholds, no pollution, stays");
+  run_epoch(40, 40, 0, 10, 2);
+  expect_value((uint64_t)apf_model_level(0), 1, "polluting but accurate stays");
+  run_epoch(32, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 0, "issue in the boundary cycle counts");
+  idle(10);
+  expect_read(0x318, 12, "epochs ended");
+}
+
+// New levels apply from the 16th access of the next epoch
+static void test_generation(void) {
+  start(1);
+  filler_index = 0;
+  expect_value((uint64_t)write_cycle(0x020, 1024), 0, "epoch 1024");
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 1, "generation: level 1 computed");
+  int before = apf_model_outstanding_candidates();
+  for (int i = 0; i < 12; i++) {
+    filler(0);
+    end_cycle();
+  }
+  access_at(0xA000, 0x7000000, 0);
+  access_at(0xA000, 0x7000080, 0);
+  access_at(0xA000, 0x7000100, 0);
+  expect_value((uint64_t)(apf_model_outstanding_candidates() - before), 4, "15th access uses level 2");
+  access_at(0xB000, 0x7100000, 0);
+  access_at(0xB000, 0x7100080, 0);
+  access_at(0xB000, 0x7100100, 0);
+  expect_value((uint64_t)(apf_model_outstanding_candidates() - before), 6, "18th access uses level 1");
+}
+
+static void test_level0_sampling(void) {
+  start(1);
+  filler_index = 0;
+  expect_value((uint64_t)write_cycle(0x020, 1024), 0, "epoch 1024");
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)apf_model_level(0), 0, "sampling: level 0");
+  for (int i = 0; i < 16; i++) {
+    filler(0);
+    end_cycle();
+  }
+  int before = apf_model_outstanding_candidates();
+  static const int expected[] = {1, 1, 1, 1, 1, 1, 1, 1, 2};
+  for (uint64_t t = 0; t < 9; t++) {
+    uint64_t pc = 0xC000 + 0x400 * t;
+    uint64_t page = 0x9000000 + 0x1000 * t;
+    access_at(pc, page, 0);
+    access_at(pc, page + 0x80, 0);
+    access_at(pc, page + 0x100, 0);
+    char name[64];
+    snprintf(name, sizeof name, "level-0 sampling after trigger %d", (int)t + 1);
+    expect_value((uint64_t)(apf_model_outstanding_candidates() - before), (uint64_t)expected[t], name);
+  }
+}
+
+// THROUGHPUT
+static void test_speed(void) {
+  start(0);
+  uint64_t seed = 12345;
+  uint64_t pending[16] = {0};
+  clock_t begin = clock();
+  for (uint64_t cycle = 0; cycle < 500000; cycle++) {
+    for (int lane = 0; lane < 2; lane++) {
+      seed = seed * 6364136223846793005ull + 1442695040888963407ull;
+      uint64_t stream_id = (seed >> 40) & 15;
+      uint64_t addr = 0x10000000 + stream_id * 0x200000 + ((cycle * (stream_id + 1) * 64) & 0x1FFFFF);
+      apf_model_train(lane, 0x1000 + 4 * stream_id, addr, (int)((seed >> 20) & 1), 1);
+    }
+    uint64_t line = 0x50000000 + cycle;
+    apf_model_issue(line, 0, 0, 3);
+    if (pending[cycle & 15]) apf_model_feedback(0, pending[cycle & 15], 0, 0, 0);
+    pending[cycle & 15] = line;
+    end_cycle();
+  }
+  double seconds = (double)(clock() - begin) / CLOCKS_PER_SEC;
+  printf("model speed: 1000000 accesses in %.2f s\n", seconds);
+  expect(seconds < 10.0, "a million accesses within 10 s");
+}
+
+int main(void) {
+  test_reset_values();
+  test_apb_errors();
+  test_stride_trigger();
+  test_stride_region();
+  test_stride_subline();
+  test_stride_plru();
+  test_issue_rules();
+  test_counters();
+  test_flush();
+  test_refetch();
+  test_status();
+  test_status_relaxed();
+  test_pollution();
+  test_levels();
+  test_generation();
+  test_level0_sampling();
+  test_speed();
+  printf("model self-test: %d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
