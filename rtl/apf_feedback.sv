@@ -1,0 +1,477 @@
+// Feedback controller that counts port events per epoch and sets the engine levels.
+module apf_feedback
+  import apf_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg,
+    parameter type FeedbackT = feedback_t
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  obs_t       [  NumLanes-1:0]                             lanes_s0_i,
+    input  logic       [  NumLanes-1:0]                             epoch_end_i,
+    input  logic                                                    issue_fire_i,
+    input  engine_e                                                 issue_source_i,
+    input  fill_e                                                   issue_fill_i,
+    input  FeedbackT                                                feedback_i,
+    input  logic       [     MeshW-1:0]                             mesh_load_i,
+    input  settings_t                                               settings_i,
+    output logic       [           1:0][NumEngines-1:0][LevelW-1:0] level_o,
+    output logic       [NumEngines-1:0][    LevelW-1:0]             level_status_o,
+    output fb_events_t                                              events_o
+);
+
+  localparam int unsigned ProductW = EpochCountW + FracW;
+  localparam int unsigned LaneCountW = $clog2(NumLanes + 1);
+  localparam logic [LevelW-1:0] TopLevel = LevelW'(NumLevels - 1);
+
+  typedef logic [EpochCountW-1:0] count_t;
+  typedef logic [ProductW-1:0] product_t;
+
+  function automatic count_t add_saturate(input count_t count, input logic [LaneCountW-1:0] step);
+    logic [EpochCountW:0] sum;
+    sum = {1'b0, count} + (EpochCountW + 1)'(step);
+    return sum[EpochCountW] ? '1 : sum[EpochCountW-1:0];
+  endfunction
+
+  function automatic product_t scaled(input count_t count);
+    return {count, FracW'(0)};
+  endfunction
+
+  // PORT REGISTERS
+  // Issue, feedback and mesh load are registered once to line up with the
+  // training lanes, which reach this block one cycle after the port.
+  logic issue_l2_q;
+  engine_e issue_source_q;
+  logic feedback_valid_q;
+  fb_kind_e feedback_kind_q;
+  engine_e feedback_source_q;
+  logic victim_valid_q;
+  logic [LineW-1:0] victim_line_q;
+  logic [MeshW-1:0] mesh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_l2_q <= 1'b0;
+      feedback_valid_q <= 1'b0;
+      mesh_q <= '0;
+    end else begin
+      issue_l2_q <= issue_fire_i && issue_fill_i == FillL2;
+      feedback_valid_q <= feedback_i.valid;
+      mesh_q <= mesh_load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_source_q <= issue_source_i;
+    feedback_kind_q <= feedback_i.kind;
+    feedback_source_q <= feedback_i.source;
+    victim_valid_q <= feedback_i.victim_valid;
+    victim_line_q <= feedback_i.victim_line;
+  end
+
+  // PORT EVENTS
+  logic [NumEngines-1:0] useful;
+  logic [NumEngines-1:0] late;
+  logic [NumEngines-1:0] useless;
+  logic insert;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      useful[e]  = feedback_valid_q && feedback_source_q == engine_e'(e) &&
+                   (feedback_kind_q == FbFirstUse || feedback_kind_q == FbLateMerge);
+      late[e]    = feedback_valid_q && feedback_source_q == engine_e'(e) &&
+                   feedback_kind_q == FbLateMerge;
+      useless[e] = feedback_valid_q && feedback_source_q == engine_e'(e) &&
+                   feedback_kind_q == FbEvictUnused;
+    end
+    insert = feedback_valid_q && feedback_kind_q == FbFillDone && victim_valid_q;
+  end
+
+  // LANES
+  // Lanes after the one that ends the epoch belong to the next epoch.
+  logic epoch_end;
+  logic [NumLanes-1:0] miss;
+  logic [NumLanes-1:0][LineW-1:0] miss_line;
+  logic [NumLanes-1:0] next_epoch;
+
+  always_comb begin
+    epoch_end = |epoch_end_i;
+    for (int l = 0; l < NumLanes; l++) begin
+      miss[l] = lanes_s0_i[l].valid && lanes_s0_i[l].kind == AccMiss;
+      miss_line[l] = line_of(lanes_s0_i[l].addr);
+      next_epoch[l] = 1'b0;
+      for (int j = 0; j < l; j++) begin
+        next_epoch[l] |= epoch_end_i[j];
+      end
+    end
+  end
+
+  // POLLUTION FILTER
+  logic [NumLanes-1:0] pollution_hit;
+
+  apf_pollution #(
+      .Cfg(Cfg)
+  ) u_pollution (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .miss_i       (miss),
+      .miss_line_i  (miss_line),
+      .insert_i     (insert),
+      .insert_line_i(victim_line_q),
+      .epoch_clear_i(epoch_end),
+      .interval_i   (settings_i.poll_clear_interval),
+      .hit_o        (pollution_hit)
+  );
+
+  // COUNT STAGE INPUTS
+  logic count_end_q;
+  logic [NumLanes-1:0] count_miss_q;
+  logic [NumLanes-1:0] count_hit_q;
+  logic [NumLanes-1:0] count_next_q;
+  logic [MeshW-1:0] count_mesh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_end_q  <= 1'b0;
+      count_miss_q <= '0;
+      count_hit_q  <= '0;
+      count_next_q <= '0;
+      count_mesh_q <= '0;
+    end else begin
+      count_end_q  <= epoch_end;
+      count_miss_q <= miss;
+      count_hit_q  <= pollution_hit;
+      count_next_q <= next_epoch;
+      count_mesh_q <= mesh_q;
+    end
+  end
+
+  // JUDGING SETTINGS
+  // The settings in force for the boundary access are held for the judgement.
+  logic [FracW-1:0] accuracy_high_q;
+  logic [FracW-1:0] accuracy_low_q;
+  logic [FracW-1:0] lateness_q;
+  logic [FracW-1:0] pollution_q;
+  logic [MinSamplesW-1:0] min_samples_q;
+  logic [NumMesh-1:0][LevelW-1:0] mesh_ceiling_q;
+  logic [NumEngines-1:0] adaptive_q;
+
+  always_ff @(posedge clk_i) begin
+    if (epoch_end) begin
+      accuracy_high_q <= settings_i.accuracy_high;
+      accuracy_low_q <= settings_i.accuracy_low;
+      lateness_q <= settings_i.lateness;
+      pollution_q <= settings_i.pollution;
+      min_samples_q <= settings_i.min_samples;
+      mesh_ceiling_q <= settings_i.mesh_ceiling;
+      for (int e = 0; e < NumEngines; e++) begin
+        adaptive_q[e] <= settings_i.engine[e].adaptive;
+      end
+    end
+  end
+
+  // JUDGING PIPELINE VALIDS
+  logic snapshot_valid_q;
+  logic product_valid_q;
+  logic decide_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_valid_q <= 1'b0;
+      product_valid_q  <= 1'b0;
+      decide_valid_q   <= 1'b0;
+    end else begin
+      snapshot_valid_q <= count_end_q;
+      product_valid_q  <= snapshot_valid_q;
+      decide_valid_q   <= product_valid_q;
+    end
+  end
+
+  // GLOBAL COUNTS
+  logic [LaneCountW-1:0] miss_ending;
+  logic [LaneCountW-1:0] miss_next;
+  logic [LaneCountW-1:0] hit_ending;
+  logic [LaneCountW-1:0] hit_next;
+
+  always_comb begin
+    miss_ending = '0;
+    miss_next = '0;
+    hit_ending = '0;
+    hit_next = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (count_next_q[l]) begin
+        miss_next += LaneCountW'(count_miss_q[l]);
+        hit_next += LaneCountW'(count_hit_q[l]);
+      end else begin
+        miss_ending += LaneCountW'(count_miss_q[l]);
+        hit_ending += LaneCountW'(count_hit_q[l]);
+      end
+    end
+  end
+
+  count_t misses_q;
+  count_t hits_q;
+  logic [MeshW-1:0] mesh_high_q;
+  count_t misses_total;
+  count_t hits_total;
+  logic [MeshW-1:0] mesh_high;
+
+  assign misses_total = add_saturate(misses_q, miss_ending);
+  assign hits_total = add_saturate(hits_q, hit_ending);
+  assign mesh_high = (count_mesh_q > mesh_high_q) ? count_mesh_q : mesh_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misses_q <= '0;
+      hits_q <= '0;
+      mesh_high_q <= '0;
+    end else if (count_end_q) begin
+      misses_q <= EpochCountW'(miss_next);
+      hits_q <= EpochCountW'(hit_next);
+      mesh_high_q <= '0;
+    end else begin
+      misses_q <= misses_total;
+      hits_q <= hits_total;
+      mesh_high_q <= mesh_high;
+    end
+  end
+
+  // GLOBAL JUDGEMENT
+  count_t snapshot_misses_q;
+  count_t snapshot_hits_q;
+  logic [LevelW-1:0] ceiling_q;
+  product_t pollution_product_q;
+  logic polluting_q;
+
+  always_ff @(posedge clk_i) begin
+    if (count_end_q) begin
+      snapshot_misses_q <= misses_total;
+      snapshot_hits_q <= hits_total;
+      ceiling_q <= mesh_ceiling_q[mesh_high];
+    end
+    if (snapshot_valid_q) begin
+      pollution_product_q <= ProductW'(pollution_q) * ProductW'(snapshot_misses_q);
+    end
+    if (product_valid_q) begin
+      polluting_q <= snapshot_hits_q != '0 && scaled(snapshot_hits_q) >= pollution_product_q;
+    end
+  end
+
+  // ENGINE COUNTS AND JUDGEMENT
+  logic [NumEngines-1:0] sampled;
+  logic [NumEngines-1:0] accurate;
+  logic [NumEngines-1:0] inaccurate;
+  logic [NumEngines-1:0] lagging;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    if (EnginesBuilt[e]) begin : g_present
+      logic   issued_step_q;
+      logic   useful_step_q;
+      logic   late_step_q;
+      count_t issued_q;
+      count_t useful_q;
+      count_t late_q;
+      count_t issued_total;
+      count_t useful_total;
+      count_t late_total;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          issued_step_q <= 1'b0;
+          useful_step_q <= 1'b0;
+          late_step_q   <= 1'b0;
+        end else begin
+          issued_step_q <= issue_l2_q && issue_source_q == engine_e'(e);
+          useful_step_q <= useful[e];
+          late_step_q   <= late[e];
+        end
+      end
+
+      assign issued_total = add_saturate(issued_q, LaneCountW'(issued_step_q));
+      assign useful_total = add_saturate(useful_q, LaneCountW'(useful_step_q));
+      assign late_total   = add_saturate(late_q, LaneCountW'(late_step_q));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          issued_q <= '0;
+          useful_q <= '0;
+          late_q   <= '0;
+        end else if (count_end_q) begin
+          issued_q <= '0;
+          useful_q <= '0;
+          late_q   <= '0;
+        end else begin
+          issued_q <= issued_total;
+          useful_q <= useful_total;
+          late_q   <= late_total;
+        end
+      end
+
+      // Snapshot, multiply, compare
+      count_t snapshot_issued_q;
+      count_t snapshot_useful_q;
+      count_t snapshot_late_q;
+      product_t high_product_q;
+      product_t low_product_q;
+      product_t late_product_q;
+      logic sampled_q;
+      logic accurate_q;
+      logic inaccurate_q;
+      logic lagging_q;
+      logic enough_samples;
+
+      assign enough_samples = snapshot_issued_q >= EpochCountW'(min_samples_q);
+
+      always_ff @(posedge clk_i) begin
+        if (count_end_q) begin
+          snapshot_issued_q <= issued_total;
+          snapshot_useful_q <= useful_total;
+          snapshot_late_q   <= late_total;
+        end
+        if (snapshot_valid_q) begin
+          high_product_q <= ProductW'(accuracy_high_q) * ProductW'(snapshot_issued_q);
+          low_product_q  <= ProductW'(accuracy_low_q) * ProductW'(snapshot_issued_q);
+          late_product_q <= ProductW'(lateness_q) * ProductW'(snapshot_useful_q);
+        end
+        if (product_valid_q) begin
+          sampled_q <= enough_samples;
+          accurate_q <= enough_samples && scaled(snapshot_useful_q) >= high_product_q;
+          inaccurate_q <= enough_samples && scaled(snapshot_useful_q) < low_product_q;
+          lagging_q <= snapshot_late_q != '0 && scaled(snapshot_late_q) >= late_product_q;
+        end
+      end
+
+      assign sampled[e] = sampled_q;
+      assign accurate[e] = accurate_q;
+      assign inaccurate[e] = inaccurate_q;
+      assign lagging[e] = lagging_q;
+    end else begin : g_absent
+      assign sampled[e] = 1'b0;
+      assign accurate[e] = 1'b0;
+      assign inaccurate[e] = 1'b0;
+      assign lagging[e] = 1'b0;
+    end
+  end
+
+  // LEVEL RULES
+  logic [1:0][NumEngines-1:0][LevelW-1:0] level_q;
+  logic current_q;
+  logic [NumEngines-1:0][LevelW-1:0] level_now;
+  logic [NumEngines-1:0][LevelW-1:0] level_next;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      level_now[e]  = level_q[current_q][e];
+      level_next[e] = level_now[e];
+      if (EnginesBuilt[e] && adaptive_q[e]) begin
+        if (level_now[e] > ceiling_q) begin
+          level_next[e] = level_now[e] - 1'b1;
+        end else if (inaccurate[e] || (sampled[e] && polluting_q && !accurate[e])) begin
+          if (level_now[e] != '0) begin
+            level_next[e] = level_now[e] - 1'b1;
+          end
+        end else if (accurate[e] && (lagging[e] || level_now[e] == '0) &&
+                     level_now[e] < ceiling_q && level_now[e] < TopLevel) begin
+          level_next[e] = level_now[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // GENERATIONS
+  // The new levels go into the slot that is not current, and that slot becomes
+  // current at the same edge. The old slot stays untouched until the next epoch
+  // end, long after the front end has moved its stamp past it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q   <= {2 * NumEngines{LevelW'(ResetLevel)}};
+      current_q <= 1'b0;
+    end else if (decide_valid_q) begin
+      level_q[!current_q] <= level_next;
+      current_q <= !current_q;
+    end
+  end
+
+  // OUTPUTS
+  assign level_o = level_q;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      level_status_o[e] = EnginesBuilt[e] ? level_q[current_q][e] : '0;
+    end
+  end
+
+  always_comb begin
+    events_o = '0;
+    events_o.useful = useful;
+    events_o.late = late;
+    events_o.useless = useless;
+    for (int l = 0; l < NumLanes; l++) begin
+      events_o.pollution_hit += 2'(count_hit_q[l]);
+    end
+  end
+
+  // Fields of the lanes and settings that the controller does not use.
+  logic unused_inputs;
+  always_comb begin
+    unused_inputs = ^settings_i ^ ^feedback_i;
+    for (int l = 0; l < NumLanes; l++) begin
+      unused_inputs ^= ^lanes_s0_i[l];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff reads the reset beside the async flops
+  a_epoch_end_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(epoch_end_i));
+
+  a_epoch_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   epoch_end |-> !(count_end_q || snapshot_valid_q || product_valid_q ||
+                                   decide_valid_q));
+
+  a_levels_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_end |-> ##4 decide_valid_q);
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot_checks
+    a_slot_held_while_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) current_q == 1'(s) |=> $stable(
+        level_q[s]
+    ));
+
+    for (genvar e = 0; e < NumEngines; e++) begin : g_range
+      a_level_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) level_q[s][e] <= TopLevel);
+    end
+  end
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine_checks
+    a_level_one_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     decide_valid_q |-> level_next[e] <= level_now[e] + 1'b1 &&
+                                        level_now[e] <= level_next[e] + 1'b1);
+
+    if (EnginesBuilt[e]) begin : g_present
+      a_counts_restart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       count_end_q |=> g_engine[e].g_present.issued_q == '0 &&
+                                       g_engine[e].g_present.useful_q == '0 &&
+                                       g_engine[e].g_present.late_q == '0);
+    end
+  end
+
+  a_global_counts_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count_end_q |=> misses_q < count_t'(NumLanes) && hits_q < count_t'(NumLanes) &&
+                                   mesh_high_q == '0);
+
+  a_ports_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {issue_fire_i, feedback_i.valid, epoch_end_i}
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
