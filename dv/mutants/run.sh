@@ -1,0 +1,93 @@
+#!/usr/bin/env bash
+# Applies every mutant of mutants.tsv to its own copy of the RTL and runs the test named for it.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+waived=dv/mutants/waived.tsv
+work=build/mutants
+jobs=${MUTANT_JOBS:-4}
+rm -rf "$work"
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$work/$id
+  local current indent name seed
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+
+  # APPLY
+  current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+  if [[ "$current" != "$old" ]]; then
+    echo "$id gone"
+    return
+  fi
+  indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
+  awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$file" \
+    > "$dir/$file"
+  sed "s#^rtl/#$dir/rtl/#" rtl/apf.f > "$dir/apf.f"
+
+  # BUILD AND RUN
+  if [[ $test == unit-* ]]; then
+    name=${test#unit-}
+    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+        -f "$dir/apf.f" "dv/unit/apf_${name}_tb.sv" --top-module "apf_${name}_tb" \
+        -Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
+      echo "$id no-build"
+      return
+    fi
+    timeout 900 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1 || true
+    if grep -Eq ' 0 failed' "$dir/run.log" && ! grep -q 'Assertion failed' "$dir/run.log"; then
+      echo "$id survived"
+    elif grep -Eq ' [1-9][0-9]* failed|Assertion failed' "$dir/run.log"; then
+      echo "$id killed"
+    else
+      echo "$id error"
+    fi
+  else
+    name=${test%:*}
+    seed=1
+    [[ $test == *:* ]] && seed=${test#*:}
+    if ! make -s sim-build SIM_DIR="$dir/sim" SIM_RTL="-f $dir/apf.f" SIM_JOBS=2 \
+        > "$dir/build.log" 2>&1; then
+      echo "$id no-build"
+      return
+    fi
+    timeout 900 "$dir/sim/obj/Vapf_tb_top" "+TEST=$name" "+seed=$seed" +verilator+rand+reset+2 \
+      "+verilator+seed+$seed" > "$dir/run.log" 2>&1 || true
+    if grep -q "^TEST PASSED" "$dir/run.log"; then
+      echo "$id survived"
+    elif grep -Eq "^TEST FAILED|Assertion failed" "$dir/run.log"; then
+      echo "$id killed"
+    else
+      echo "$id error"
+    fi
+  fi
+}
+export -f run_one
+export work
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
+  [[ -n "$test" ]] || { echo "$id has no test"; exit 1; }
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
+
+# SUMMARY
+killed=$(grep -c ' killed$' "$work/results.txt" || true)
+survived=0
+failed=0
+while read -r id result; do
+  case $result in
+    killed) ;;
+    survived)
+      if grep -q "^$id"$'\t' "$waived" 2>/dev/null; then
+        echo "$id survived, waived: $(grep "^$id"$'\t' "$waived" | cut -f2)"
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done < "$work/results.txt"
+echo "mutants: $killed killed, $survived survived unwaived, $failed not run to a verdict"
+[[ $survived -eq 0 && $failed -eq 0 ]]
