@@ -321,7 +321,7 @@ candidate, in this order:
 The output register is loaded from the pending queue, highest confidence first
 and oldest among equals, whenever it is free (or is being accepted in the same
 cycle) and the in-flight table holds fewer entries than the cap. Loading it
-takes a token by allocating an in-flight entry (line, source, age), and the
+takes a token by allocating an in-flight entry (line and age), and the
 line enters the recent-issue filter at the same time. ``issue_valid_o`` then
 stays high with the request stable until the L2 takes it. Pending entries that
 reach the queue age limit are dropped and counted in the queue age-outs.
@@ -336,11 +336,12 @@ Fill done looks the line up among the in-flight entries whose request the L2
 has taken. A hit frees the entry and returns its token. A miss is ignored and
 counted as spurious, so a token is returned exactly once. The L2 cannot report
 a fill done for the request in the output register, and one that arrives is
-counted as spurious. Late merge, first use and evicted unused do not touch the
-in-flight table.
+counted as spurious, also in the cycle of its handshake. Late merge, first
+use and evicted unused do not touch the in-flight table.
 
-An in-flight entry that reaches the in-flight timeout is counted once in the
-timeouts and sets the sticky timeout status bit. It keeps its token until its
+An in-flight entry, including the one of a loaded output register, that
+reaches the in-flight timeout is counted once in the timeouts and sets the
+sticky timeout status bit. It keeps its token until its
 own fill done, because freeing it would let the same line issue again while the
 L2 still holds the first prefetch.
 
@@ -355,8 +356,9 @@ write, so an age limit of ``N`` ticks acts after between ``16(N-1)+1`` and
 
 Flush (command bit) empties the pending queue, the burst FIFOs, the candidate
 being checked and the recent-issue filter, and frees every in-flight entry
-whose request the L2 has taken. A loaded output register keeps its request and
-its entry. Any later fill done for a freed line is spurious.
+whose request the L2 has taken before the flush cycle. A loaded output register
+keeps its request and its entry, also when the L2 takes it in the flush cycle.
+Any later fill done for a freed line is spurious.
 
 Feedback controller
 ~~~~~~~~~~~~~~~~~~~
@@ -374,8 +376,8 @@ For each engine and epoch the controller counts, from port events:
 * ``La`` late: late merge events with the engine as source.
 
 Globally it counts ``M``, demand accesses of kind miss, and ``P``, pollution
-hits. Issue and feedback events in cycles up to and including ``B`` belong to
-the ending epoch. Misses and pollution hits belong to the epoch of their lane.
+hits. Issue and feedback events and the mesh load in cycles up to and
+including ``B`` belong to the ending epoch. Misses and pollution hits belong to the epoch of their lane.
 Counts saturate at 2^24 - 1 and restart at zero in every epoch.
 
 Pollution filter: 4,096 bits indexed by a 12-bit hash of the line::
@@ -385,12 +387,14 @@ Pollution filter: 4,096 bits indexed by a 12-bit hash of the line::
 A fill done with ``victim_valid`` sets the victim's bit. A demand miss whose
 bit is set counts one pollution hit and clears the bit, lane 0 before lane 1.
 A miss tests the filter as written by the events of earlier cycles, before the
-insert of its own cycle. The filter is cleared at the end of cycle ``B`` and at
-the end of the cycle of the ``N``-th victim insert since the last clear, where
-``N`` is the programmed clear interval. An insert in a clearing cycle is lost.
+insert of its own cycle. Every fill done with a victim is an insert, also when
+the bit is already set. The filter is cleared at the end of cycle ``B`` and at
+the end of any cycle in which the inserts since the last clear reach the
+programmed clear interval ``N`` (so lowering ``N`` below the current count
+clears it at once). An insert in a clearing cycle is lost and is not counted.
 
-At the end of each epoch every adaptive engine that is present is judged with
-thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
+At the end of each epoch every adaptive engine that is present is judged, with
+the settings in force for the boundary access and thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
 lateness, ``Tp`` pollution, ``S`` minimum samples)::
 
     sampled    = I >= S
@@ -468,7 +472,7 @@ Global registers
      - ``CMD``
      - WO, reads 0
      - 0 flush; 1 clear counters; 2 clear the timeout status bit. Each bit
-       acts once when written as 1.
+       acts once, in the cycle after the write, when written as 1.
    * - 0x010
      - ``STATUS``
      - RO
@@ -542,9 +546,11 @@ Counters
 ~~~~~~~~
 
 All counters are 32 bits, read-only, saturate at 2^32 - 1 and are cleared by
-reset and by the clear-counters command. A clear in the same cycle as an event
-wins. A read returns the value before the events of its own cycle. Engine
-``e`` has counters at ``0x200 + 0x40 * e``.
+reset and by the clear-counters command. An event reaches its counter within 4
+cycles of the port cycle that carries it, so a read returns every event
+presented at least 5 cycles earlier. The clear acts in the cycle after the CMD
+write, and an event presented within 4 cycles of it may or may not be counted.
+Engine ``e`` has counters at ``0x200 + 0x40 * e``.
 
 .. list-table::
    :header-rows: 1
@@ -657,8 +663,8 @@ Where requests meet
      - Flush frees the entry, and the fill done is spurious
    * - Timeout and fill done in one cycle
      - Order is free: the timeout may or may not be counted
-   * - Counter clear and an event in one cycle
-     - Clear wins
+   * - Counter clear and an event within 4 cycles
+     - Order is free: the event may or may not be counted
    * - Timeout status clear and a timeout in one cycle
      - The status bit stays set
    * - Register write and its use in one cycle

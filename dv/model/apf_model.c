@@ -22,6 +22,8 @@ void model_fail(const char *format, ...) {
 }
 
 void counter_add(uint32_t *counter) {
+  if (m.cycle - m.clear_cycle <= COUNTER_LAG_CYCLES) m.counters_uncertain = 1;
+  m.last_counted = m.cycle;
   if (!m.counters_cleared && *counter != APF_CNT_MAX) (*counter)++;
 }
 
@@ -82,6 +84,8 @@ void apf_model_reset(void) {
   memset(&m, 0, sizeof m);
   m.ready = 1;
   m.cycle = cycle;
+  m.clear_cycle = cycle - COUNTER_LAG_CYCLES - 1;
+  m.last_counted = m.clear_cycle;
   m.exact = exact;
   m.candidates = candidates;
   m.candidate_capacity = candidate_capacity;
@@ -145,6 +149,8 @@ static void write_cmd(uint32_t data) {
     m.spurious = 0;
     m.epochs = 0;
     m.counters_cleared = 1;
+    m.counters_uncertain = m.cycle - m.last_counted <= COUNTER_LAG_CYCLES;
+    m.clear_cycle = m.cycle;
   }
   if (data & APF_CMD_CLEAR_TIMEOUT) {
     m.timeout_possible = 0;
@@ -262,7 +268,15 @@ int apf_model_apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
 }
 
 // REGISTER READS
+static int counter_value(uint32_t addr, uint32_t *data);
 static int counter_read(uint32_t addr, uint32_t *data) {
+  // Events reach the counters a few cycles after the port
+  int settled = m.cycle - m.last_event > COUNTER_LAG_CYCLES && !m.counters_uncertain;
+  int status = counter_value(addr, data);
+  return status == 0 && !settled ? 2 : status;
+}
+
+static int counter_value(uint32_t addr, uint32_t *data) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     if (!APF_ENGINE_PRESENT(e)) continue;
     if (addr == APF_CNT_ISSUED(e)) *data = m.engine_counter[e][ENG_ISSUED];
@@ -343,7 +357,7 @@ int apf_model_apb_read(uint32_t addr, uint32_t *data) {
 uint32_t apf_model_counter(uint32_t addr) {
   ensure_ready();
   uint32_t value = 0;
-  if (counter_read(addr & 0xFFFu, &value) != 0) return 0;
+  if (counter_value(addr & 0xFFFu, &value) != 0) return 0;
   return value;
 }
 

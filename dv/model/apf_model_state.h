@@ -27,6 +27,7 @@
 #define CHECK_WINDOW_CYCLES 48       // latest candidate check after its access
 #define CANDIDATE_MARGIN_CYCLES 128  // added to two queue age limits
 #define FREE_SLACK_CYCLES 4          // fill done this close before a check is ambiguous
+#define COUNTER_LAG_CYCLES 4         // an event reaches its counter within this many cycles
 #define FLUSH_PIPE_CYCLES 8          // accesses this close before a flush may survive it
 #define CAP_SLACK_CYCLES 3           // cap values this many cycles back still count
 #define LOAD_SLACK_CYCLES 4          // output register load before the handshake, exact mode
@@ -115,6 +116,9 @@ typedef struct {
   uint32_t spurious;
   uint32_t epochs;
   int counters_cleared;
+  int counters_uncertain;  // events met a clear inside the counter lag
+  uint64_t clear_cycle;
+  uint64_t last_counted;
 
   // FRONT END
   uint64_t recent_line[RECENT_LINES];

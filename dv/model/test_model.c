@@ -56,9 +56,15 @@ static int read_status(uint32_t addr, uint32_t *data) {
   return result;
 }
 
+static void settle(void) {
+  for (int i = 0; i < 5; i++) end_cycle();  // counter lag of the specification
+}
+
 static void expect_read(uint32_t addr, uint32_t want, const char *name) {
   uint32_t data;
-  int result = read_status(addr, &data);
+  int result;
+  if (addr >= 0x200) settle();
+  result = read_status(addr, &data);
   expect_value((uint64_t)result, 0, name);
   expect_value(data, want, name);
 }
@@ -314,10 +320,15 @@ static void test_counters(void) {
   expect_read(0x300, 3, "demand accesses");
   expect_read(0x304, 2, "filtered repeats");
 
+  uint32_t data;
   apf_model_apb_write(0x00C, 0x2, 0xF);
   apf_model_train(0, 0x40, 0x2000, 0, 0);
   end_cycle();
-  expect_read(0x300, 0, "clear wins over an access");
+  settle();
+  expect_value((uint64_t)read_status(0x300, &data), 2, "access beside a clear is not predicted");
+  write_cycle(0x00C, 0x2);
+  settle();
+  expect_read(0x300, 0, "clear away from events");
   access_at(0x40, 0x3000, 0);
   expect_read(0x300, 1, "counting after a clear");
 
