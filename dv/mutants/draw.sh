@@ -32,16 +32,46 @@ candidates() {
   awk -v unit="$unit" '
     /ifndef SYNTHESIS/ { skip = 1 } /endif/ { skip = 0 }
     !skip && /(==|!=|&&|\|\||>=|<=| < | > |1.b[01]| \+ | - |!|~)/ &&
-    !/^[[:space:]]*\/\// && !/^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|assert|a_)/ {
+    !/^[[:space:]]*\/\// && !/^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|assert|a_|for[[:space:]]*\()/ {
       print FILENAME ":" FNR
     }' "$@"
 }
 
 pick() {
-  local pool=$1 n=$2
-  shuf -n "$n" --random-source=<(yes "$seed") <<< "$pool"
+  shuf --random-source=<(yes "$seed") <<< "$1"
 }
 
+mutate() {
+  # Prints the first operator fault that applies to the line, or nothing
+  local text=$1 op old new
+  for op in "${operators[@]}"; do
+    old=${op%%#*} new=${op#*#}
+    [[ "$text" == *"$old"* ]] || continue
+    if [[ $old == '<=' && "$text" =~ $assignment ]]; then
+      continue
+    fi
+    printf '%s' "${text/"$old"/"$new"}"
+    return
+  done
+}
+
+draw_pool() {
+  local pool=$1 want=$2 file line text kind mutated
+  [[ $want -gt 0 ]] || return 0
+  while IFS=: read -r file line; do
+    text=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+    mutated=$(mutate "$text")
+    [[ -n "$mutated" && "$mutated" != "$text" ]] || continue
+    kind=data
+    grep -Eqi "$control_words" <<< "$text" && kind=control
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$kind" "$file" "$line" "$text" "$mutated" >> "$table"
+    next_id=$(( next_id + 1 ))
+    want=$(( want - 1 ))
+    [[ $want -gt 0 ]] || break
+  done < <(pick "$pool")
+}
+
+assignment='^[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*(\.[A-Za-z_][A-Za-z0-9_]*)*[[:space:]]*<='
 all=$(candidates "$@")
 control=$(while IFS=: read -r file line; do
   sed -n "${line}p" "$file" | grep -Eqi "$control_words" && echo "$file:$line"
@@ -49,17 +79,5 @@ done <<< "$all" || true)
 data=$(grep -vxF -f <(printf '%s\n' "$control") <<< "$all" || true)
 
 half=$(( (count + 1) / 2 ))
-{ pick "$control" "$half"; pick "$data" "$(( count - half ))"; } | while IFS=: read -r file line; do
-  text=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-  kind=data
-  grep -Eqi "$control_words" <<< "$text" && kind=control
-  for op in "${operators[@]}"; do
-    old=${op%%#*} new=${op#*#}
-    if [[ "$text" == *"$old"* ]]; then
-      mutated=${text/"$old"/"$new"}
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$kind" "$file" "$line" "$text" "$mutated" >> "$table"
-      next_id=$(( next_id + 1 ))
-      break
-    fi
-  done
-done
+draw_pool "$control" "$half"
+draw_pool "$data" "$(( count - half ))"
