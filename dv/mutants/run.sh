@@ -17,14 +17,16 @@ run_one() {
   cp -r rtl "$dir/rtl"
 
   # APPLY
-  current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-  if [[ "$current" != "$old" ]]; then
-    echo "$id gone"
-    return
+  if [[ $id != base-* ]]; then
+    current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+    if [[ "$current" != "$old" ]]; then
+      echo "$id gone"
+      return
+    fi
+    indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
+    awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$file" \
+      > "$dir/$file"
   fi
-  indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
-  awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$file" \
-    > "$dir/$file"
   sed "s#^rtl/#$dir/rtl/#" rtl/apf.f > "$dir/apf.f"
 
   # BUILD AND RUN
@@ -67,8 +69,17 @@ run_one() {
 export -f run_one
 export work
 
+# Every named test must pass on the unchanged design, or its kills mean nothing
+tail -n +2 "$table" | cut -f8 | sort -u | while read -r test; do
+  [[ -n "$test" ]] || { echo "a mutant has no test"; exit 1; }
+  printf '%s\0-\0-\0-\0-\0%s\0' "base-${test//[:\/]/_}" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/base.txt"
+if grep -v ' survived$' "$work/base.txt"; then
+  echo "mutants: a named test fails on the unchanged design"
+  exit 1
+fi
+
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
-  [[ -n "$test" ]] || { echo "$id has no test"; exit 1; }
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
 
