@@ -53,8 +53,10 @@ module apf_top
   obs_t [NumLanes-1:0] lanes_s0;
   obs_t [NumLanes-1:0] stride_obs;
   logic [NumLanes-1:0] epoch_end;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the engines that join the block later
   obs_t [NumEngines-1:0] intake;
   logic [NumEngines-1:0] intake_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumEngines-1:0] intake_ready;
 
   apf_train #(
@@ -81,7 +83,9 @@ module apf_top
   // STRIDE ENGINE
   logic [NumEngines-1:0] cand_valid;
   cand_t [NumEngines-1:0] cand;
+  /* verilator lint_off UNUSEDSIGNAL */  // absent engines take no candidates
   logic [NumEngines-1:0] cand_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   apf_stride #(
       .Cfg(Cfg)
