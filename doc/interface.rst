@@ -179,7 +179,8 @@ Both lanes are registered on entry and then compared with a 32-entry
 recent-line filter and with each other. A lane whose line is in the filter, or
 lane 1 when lane 0 is valid and has the same line, is a filtered repeat and
 goes to no engine. Every lane that survives is written into the filter, lane 0
-before lane 1, replacing the oldest entry. The filter is emptied by reset only.
+before lane 1, replacing the oldest entry, and lane 1 is compared with the
+filter as lane 0 left it. The filter is emptied by reset only.
 The filter sees every access in port order, so its result depends on the
 access sequence alone.
 

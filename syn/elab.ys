@@ -5,4 +5,5 @@ flatten
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+select -assert-none t:$mem t:$mem_v2
 stat

@@ -1,0 +1,157 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second reading of the plan against the
+requirements added four more cases (R-1 to R-4). Every fix below is part of the
+design and of doc/interface.rst. The last column names the test or run that
+covers the case. Tests are top-level tests of ``make test`` unless they are
+named ``unit-*``, which are the unit testbenches run by the same target.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With a 256-cycle in-flight timeout and 600-cycle fills under mesh
+       load, a timed-out line frees its token, leaves the recent-issue
+       filter, is predicted again and issues a second time while the L2
+       still holds the first. The first fill done then frees the second
+       entry.
+     - high
+     - A timeout only counts and sets a sticky status bit. The entry keeps
+       its token until its own fill done. Flush frees entries and is allowed
+       only while the L2 holds no prefetch.
+     - ``dr1_timeout``, ``unit-issue``
+   * - DR-2
+     - One load PC with a 128-byte stride at two new lines a cycle. A stride
+       intake of one access a cycle drops every lane-1 access, so the engine
+       learns a stride of 256 bytes. A confirming access on lane 1 behind
+       another stride access also misses the 6-cycle budget.
+     - high
+     - The stride engine trains both lanes every cycle and applies two
+       accesses to one entry in order within the cycle.
+     - ``dr2_two_lanes``, ``latency6`` (lanes 0 and 1), ``unit-stride``
+   * - DR-3
+     - A late prefetch is counted useful at the late merge and again at the
+       next hit on the still-marked line, so accuracy can pass 100% and
+       lateness never passes 50%.
+     - medium
+     - The L2 contract makes a late merge the line's first use, which clears
+       the prefetch mark.
+     - L2 model assertion in every test, ``dr3_all_late``
+   * - DR-4
+     - Two streams in one 2 MiB region (``b[i] = a[i]``) share a tracker
+       matched by region, so the second never gets one. A stream with
+       scattered L2 hits leaves the demand past the head.
+     - medium
+     - Trackers match on a window around the last demand and the head. A
+       demand past the head moves the head.
+     - Not built: the stream engine is not in this version
+   * - DR-5
+     - A low-confidence burst starved by a long high-confidence sweep issues
+       stale lines afterwards. The cap is written from 48 to 1 with 30
+       outstanding and the output register loaded, and the handshake takes
+       token 31.
+     - medium
+     - Burst heads age out at the queue age limit. The token is taken when
+       the output register is loaded, so no token is taken at or above the
+       cap.
+     - ``dr5_cap_drop``, ``cap_48_to_1``, ``stall_long``, ``unit-issue``
+   * - DR-6
+     - Two engines propose one line and the merge winner depends on backlog,
+       so per-engine counts, and the levels, differ from a transaction-level
+       model. Queue-full drops move no counter.
+     - high
+     - The feedback controller counts only port events. Queue-full drops and
+       replacements are counted per engine. The testbench accepts any
+       proposing engine as the source.
+     - ``dr6_adaptive`` (levels compared with the model every epoch; one
+       engine in this version)
+   * - DR-7
+     - A 96-byte struct stride touches lines 0, 1, 3, 4, 6. Line deltas
+       alternate and never confirm.
+     - high
+     - The stride is kept in bytes with the offset bits of the last address.
+       A stride of one line or less confirms on the adjacent line.
+     - ``dr7_struct`` (24, 48, 80, 96 and 160 bytes), ``unit-stride``
+   * - DR-8
+     - The second pass of a list walk misses only if the list is larger than
+       the L2, and 4,096 successor entries then cover at most 12.5%.
+     - high
+     - The target is measured on a list of at most 2,048 nodes laid out to
+       conflict in the L2 model's sets.
+     - Not built: the correlation engine is not in this version (the
+       ``list_walk_2048`` and ``list_walk_40000`` traces exist)
+   * - DR-9
+     - Replaying loads alone at two a cycle needs about 150 prefetches in
+       flight and 150 lines of distance, against 48 and 64.
+     - high
+     - The core model replays committed-instruction traces at up to two
+       instructions a cycle. Each kernel's trace states its instructions per
+       new line.
+     - ``perf_unit_stride``, ``perf_const_stride`` print cycles per new line
+       and the distance used
+   * - DR-10
+     - Cycle 2 (PC hash, set read, eight tag compares, forwarding) and cycle
+       5 (pick, 129 compares, decision) of the latency table need about 2 ns.
+     - high
+     - The PC hash and set read moved to cycle 1, the first target needs no
+       multiply, the pick is registered in cycle 4.
+     - ``latency6``. The timing run (``make synth``) is not part of this
+       version.
+   * - DR-11
+     - A unit-stride sweep with a full L2 sets a victim bit on every fill,
+       and a 65,536-access epoch makes 86% of misses test positive.
+     - medium
+     - The pollution filter is also cleared after every programmed number of
+       victim inserts (1,024 at reset).
+     - ``dr11_pollution``
+   * - DR-12
+     - The stride table (about 14 kbit) written as an unreset array is
+       inferred as a memory, which the flow refuses over 4,096 bits.
+     - low
+     - Flop tables are written as registers.
+     - ``make elab`` fails on any inferred memory
+   * - R-1
+     - Mesh load takes the stride engine to level 0. The mesh then goes idle
+       and a loop touches a new line every 100 cycles. Its prefetches are
+       accurate and never late, so "up if accurate and late" holds it at
+       level 0, near 12% coverage.
+     - high
+     - At level 0 an accurate engine climbs one level below the ceiling
+       whether or not it is late.
+     - ``rev1_level0_climb``
+   * - R-2
+     - An engine whose level fills the LLC only issues prefetches that can
+       never be reported useful, so it is judged inaccurate and driven to
+       level 0.
+     - medium
+     - Only L2 fills count as issued for accuracy and minimum samples. One
+       LLC-only request in 2^n is sent as an L2 fill so such a level still
+       gets samples.
+     - ``rev2_llc_samples``
+   * - R-3
+     - A 2 MiB stream tracker is matched by an access through a 4 KiB mapping
+       and prefetches past that access's page, which the issue queue's
+       region rule forbids.
+     - medium
+     - An access matches a tracker only when their region sizes are equal.
+     - Not built: the rule is in the specification and the test plan
+   * - R-4
+     - After a reset of this block alone the L2 still holds 48 prefetches.
+       Lines issue again while in flight, up to 96 are outstanding, and old
+       fill dones return new tokens.
+     - high
+     - The L2 keeps issue ready low after the block's reset until every
+       earlier prefetch has finished.
+     - ``rev4_reset_hold``, ``reset_mid_traffic``

@@ -1,0 +1,232 @@
+Aylmer-PF top-level testbench
+=============================
+
+The testbench puts ``apf_top`` between a bus-functional L2 and a core model
+and checks every cycle of its ports against the C reference model. It is
+plain SystemVerilog (classes and one module), built with Verilator, and each
+simulation runs one test chosen with ``+TEST=name``.
+
+Structure
+---------
+
+The top module ``apf_tb_top`` holds the clock, the reset, the DUT, the APB
+driver, the scoreboard and the test bodies. The L2 and the core are classes
+(``apf_l2_model`` and ``apf_core_model``), and the top steps both of them at
+every rising edge after the scoreboard has seen the cycle. Their outputs
+(training lanes, feedback event, ``issue_ready_i``) are driven with
+nonblocking assignments, so the DUT and the models see the same cycle.
+
+The test process drives APB and ``rst_ni`` at the falling edge. The
+scoreboard reports every completed APB transfer back to the driver, so a test
+reads exactly what the scoreboard compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/apf_tb_top.sv``
+     - Top module, scoreboard, APB driver, test API, main sequence
+   * - ``dv/tb/apf_l2_model.sv``
+     - L2 model
+   * - ``dv/tb/apf_core_model.sv``
+     - Core model and direct mode
+   * - ``dv/tb/apf_tb_pkg.sv``
+     - Register map mirror and the random generator
+   * - ``dv/tb/trace_reader.c``
+     - DPI-C reader of the gzip traces
+   * - ``dv/tb/apf_regs_check.c``
+     - Values of the C register header, for the mirror check
+   * - ``dv/tb/run_tests.py``
+     - Regression runner
+   * - ``dv/tests/*.svh``
+     - Test bodies, dispatched from ``tests.svh``
+   * - ``dv/tests/list.txt``
+     - Regression list
+   * - ``dv/tests/known_failing.txt``
+     - Tests that fail for a known reason
+
+The register offsets and reset values come from a small mirror in
+``apf_tb_pkg``. At time zero every simulation compares the mirror with the C
+register header over DPI and fails on the first difference.
+
+L2 model
+--------
+
+The L2 is behavioural. It answers each demand access of the core in the cycle
+it is presented and reports it on the training port in the next cycle, with
+the kind that the interface specification asks for (prefetch hit for a demand
+that merges into a prefetch's MSHR or hits a line still marked as prefetched).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Knob
+   * - Capacity
+     - 2 MiB, 16 ways, 2,048 sets, 64-byte lines, LRU
+     -
+   * - Hit latency
+     - 4 cycles
+     - ``hit_latency``
+   * - Memory latency
+     - 60 cycles
+     - ``memory_latency``, ``+l2_latency=``
+   * - Slow lines
+     - a line range with its own latency
+     - ``slow_first``, ``slow_last``, ``slow_latency``
+   * - MSHRs
+     - 32 demand, 32 prefetch
+     - ``demand_mshrs``, ``prefetch_mshrs``
+   * - Prefetch queue
+     - 8 requests behind the issue port
+     - ``queue_depth``
+   * - Ready
+     - always, random low cycles, or long stretches low
+     - ``ready_mode`` 0, 1, 2 and the stretch limits
+   * - Stale fill dones
+     - sent after a block reset, or discarded
+     - ``discard_stale``
+   * - Fault injection
+     - spurious and duplicate fill dones
+     - ``spurious_per_mille``, ``duplicate_per_mille``
+
+A request taken at the issue port waits in the prefetch queue. The queue head
+is served once a cycle. An LLC-only request reports its fill done after the
+memory latency and does not touch the L2. An L2 request whose line is present
+or already has an MSHR is dropped with a fill done at once. Any other request
+takes a prefetch MSHR, and its fill installs the line with the prefetch mark
+and the source, unless a demand merged into it first. When the prefetch MSHRs
+are all busy the queue stalls, and ``issue_ready_i`` falls when the queue is
+full. A late merge clears the mark, so a filled prefetch produces at most one
+of late merge, first use and evicted unused. Events are queued and sent one a
+cycle.
+
+After a reset of the block every prefetch that the L2 still holds is stale,
+and ``issue_ready_i`` stays low until the last stale fill done has been sent or
+discarded.
+
+The model checks its own side of the contract (one fill done per taken
+request, at most one usage event per prefetch, ready low while stale
+prefetches remain) and fails the test when the block has more than 48
+prefetches outstanding. Injected fill dones are never sent for a line the L2
+holds at that cycle, so they cannot free an entry of a request still in the
+L2.
+
+The L2 keeps the statistics that the performance figures are taken from:
+demand accesses, hits and misses, first uses, late merges, prefetches taken,
+filled and dropped, and evicted unused. Coverage is (first uses + late merges)
+over the demand misses of a run with the block disabled, accuracy is
+(first uses + late merges) over prefetches taken, and timeliness is first uses
+over (first uses + late merges). None of them is read from the block's
+counters.
+
+Core model
+----------
+
+In trace mode the core replays a kernel trace at up to two instructions a
+cycle in program order, with a window of 128 instructions and at most 16 loads
+waiting for memory. A load whose record names a producer (``dep`` = k) waits
+until the data of the k-th previous load has returned. Loads dispatched in one
+cycle go out on lanes 0 and 1 in program order. Retirement is in order, two a
+cycle.
+
+Virtual addresses are translated once per load. With ``large_page`` set the
+mapping is the identity on 2 MiB pages. Otherwise 4 KiB pages are placed on
+frames given by a fixed permutation of the low 28 page-number bits, so
+neighbouring pages land far apart.
+
+In direct mode a test queues accesses (PC, physical address, ``large_page``)
+that go out in order, two a cycle, without waiting for data. A gap ends the
+cycle and leaves a number of empty cycles, and a lane-1 marker leaves lane 0
+empty so that the next access goes out alone on lane 1.
+
+Checks
+------
+
+At every rising edge the scoreboard hands the cycle to the model in the order
+of the model's API: the completing APB access phase, the valid training lanes,
+the issue handshake, the feedback event, the mesh load and the end of the
+cycle. A test fails at the first of:
+
+* a non-zero return of ``apf_model_issue`` (the model's message is printed);
+* an APB read whose data or ``PSLVERR`` differs from the model, or a write
+  whose ``PSLVERR`` differs (the model answers 2 when a counter or ``LEVELS``
+  is not predictable in that cycle, and then only ``PSLVERR`` is compared);
+* ``issue_valid_o`` or ``PREADY`` high during reset, ``PREADY`` low outside
+  reset, or an APB wait state;
+* an issue request that changes or drops while ready is low;
+* a line taken at the issue port while the L2 still holds a prefetch of it;
+* an X on ``issue_valid_o``, ``PREADY``, ``PSLVERR`` or a valid request (note
+  that Verilator is two-state, so this check rarely fires);
+* a violation found by the L2 model, an assertion in the design, or the cycle
+  watchdog (3,000,000 cycles, ``+watchdog=``).
+
+``PREADY`` in the first cycle after a reset is recorded by the scoreboard and
+checked by ``reset_mid_traffic`` only.
+
+At the end of every test the environment waits until the core, the L2 and the
+issue port have been quiet for 64 cycles, then checks that ``STATUS`` shows no
+in-flight entry, reads every counter (each read is compared with the model)
+and runs the L2 model's final contract check. A test that set exact mode also
+checks that the burst drop, burst age-out, queue-full drop, queue replacement
+and queue age-out counters are zero and that the model holds no outstanding
+candidate. The model does not predict these counters or the timeout counter,
+so tests that depend on them check them against the L2 model's own numbers.
+
+Writing a test
+--------------
+
+A test is a task ``test_<name>`` in its own file under ``dv/tests/``, included
+and dispatched in ``tests.svh`` and listed in ``list.txt``. The main sequence
+resets the block, runs the task and then the end checks, so a test only sets
+up, drives and checks what is particular to it. Randomness comes from
+``rng`` (seeded by ``+seed``), never from ``$random`` or ``randomize()``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Use
+   * - ``reg_write(addr, data)``, ``reg_read(addr, data)``
+     - Register access that must not get ``PSLVERR``
+   * - ``apb_write(addr, data, err, strb, prot)``, ``apb_read(...)``
+     - Raw APB transfer
+   * - ``direct_access(pc, addr, large_page)``
+     - Queue one access
+   * - ``direct_sweep(pc, base, stride, count, large_page, gap)``
+     - Queue a strided run, one access every ``gap`` cycles
+   * - ``direct_gap(n)``, ``direct_lane1()``
+     - Cycle control in direct mode
+   * - ``run_trace(name, large_page)``
+     - Start a trace from ``dv/tests/cases/traces``
+   * - ``wait_cycles(n)``, ``wait_traffic_done()``, ``wait_idle()``
+     - Waiting
+   * - ``set_exact(on)``
+     - Exact mode of the model, only without stalls, drops and a full cap
+   * - ``reset_dut(cycles)``
+     - Reset the block (the L2 keeps its state)
+   * - ``read_status(value)``
+     - Read ``STATUS`` and check the in-flight count
+   * - ``test_fail(reason)``
+     - Fail at once
+   * - ``l2.*``, ``core.*``
+     - Model knobs and statistics
+
+Monitors ``issued_count``, ``issue_rise_cycle``, ``train_cycle[lane]`` and
+``train_addr[lane]`` give the timing of port events in rising-edge counts.
+
+Running
+-------
+
+``make sim-build`` builds ``build/sim/obj/Vapf_tb_top``. The reference model
+and the DPI-C files are compiled by gcc as C11 into a library and linked with
+zlib. ``make sim-run`` runs every line of ``dv/tests/list.txt`` (name, seed,
+plusargs) in parallel, at most one job per processor, with
+``+verilator+rand+reset+2`` and the line's seed, and writes one log per line
+to ``build/sim/logs/``. A run passes when the simulation prints ``TEST PASSED
+<name>`` and exits with status zero. The runner prints the failing runs, a
+line saying whether every failure is listed in ``known_failing.txt``, and the
+closing line ``tests: N passed, M failed``. It exits non-zero for any failure
+not listed there, and it reports a listed test that passed.
