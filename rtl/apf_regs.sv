@@ -114,7 +114,6 @@ module apf_regs
   } global_settings_t;
 
   // STATE
-  logic pready_q;
   logic global_enable_q;
   logic [NumEngines-1:0] engine_enable_q;  // CTRL bits, absent engines held at zero
   logic [NumEngines-1:0] adaptive_q;
@@ -193,21 +192,15 @@ module apf_regs
   logic write;
   logic [ApbDataW-1:0] read_data;
 
-  assign access = psel_i && penable_i && pready_q;
+  assign access = psel_i && penable_i && rst_ni;
   assign error = !mapped || (pwrite_i && (read_only || pstrb_i != '1 || !value_ok));
   assign write = access && pwrite_i && !error;
 
-  assign pready_o = pready_q;
+  // Ready follows the synchronously released reset, so that an access phase in the first
+  // cycle after reset completes without a wait state.
+  assign pready_o = rst_ni;
   assign pslverr_o = access && error;
   assign prdata_o = (access && !pwrite_i && !error) ? read_data : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q <= 1'b0;
-    end else begin
-      pready_q <= 1'b1;
-    end
-  end
 
   // GLOBAL REGISTERS
   logic write_global;
@@ -441,7 +434,7 @@ module apf_regs
   assert property (@(posedge clk_i) !rst_ni |-> !pready_o);
 
   a_pready_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o);
 
   a_slverr_access :
   assert property (@(posedge clk_i) pslverr_o |-> psel_i && penable_i && pready_o);
