@@ -442,8 +442,9 @@ reset. A transfer gets ``PSLVERR`` and changes nothing when:
 zero and are ignored on writes. A write whose access phase is in cycle ``t``
 updates the register at the rising edge that ends cycle ``t``. The new value is
 in force for every access presented at the training port in cycle ``t`` or
-later and for every issue-queue decision from cycle ``t + 1`` on. Accesses
-presented earlier may see the old or the new value.
+later, and accesses presented earlier use the old value. Issue-queue decisions
+(cap, LLC sampling, age limit, timeout) use it from cycle ``t + 1`` on, which
+is timing dependent as seen from the ports.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -627,8 +628,8 @@ value, levels return to 2, and the stride table, the filters, the queues and
 the in-flight table are empty. Table data is not reset and is qualified by
 valid bits. The first cycle after reset is the first whose closing rising edge
 sees ``rst_ni`` high. A training access or a feedback event presented in that
-cycle is taken, and an APB transfer whose setup phase is in that cycle
-completes in the next without wait states.
+cycle is taken, and ``PREADY`` is high in that cycle, so an APB access phase
+in it completes without a wait state.
 
 A reset of this block alone forgets the prefetches that the L2 still holds.
 The L2's contract (ready held low until they finish) keeps the cap and the

@@ -292,6 +292,30 @@ module apf_stride
   end
 
   // STAGE 2: SETTINGS PER ACCESS
+  // Settings are taken one cycle early, so that an access uses the values in force in the cycle
+  // after it was presented, the same cycle in which the front end applies the enable.
+  engine_cfg_t engine_q;
+  logic region_mode_q;
+  logic [ConfW-1:0] threshold_q;
+  logic [ConfW-1:0] l2_fill_threshold_q;
+  logic [SampleShiftW-1:0] level0_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_settings_q
+    if (!rst_ni) begin
+      engine_q <= '0;
+      region_mode_q <= 1'b0;
+      threshold_q <= '0;
+      l2_fill_threshold_q <= '0;
+      level0_shift_q <= '0;
+    end else begin
+      engine_q <= settings_i.engine[EngStride];
+      region_mode_q <= settings_i.region_2m;
+      threshold_q <= settings_i.stride_conf_threshold;
+      l2_fill_threshold_q <= settings_i.l2_fill_threshold;
+      level0_shift_q <= settings_i.level0_shift;
+    end
+  end
+
   engine_cfg_t engine;
   logic enable;
   logic [ConfW-1:0] threshold;
@@ -300,9 +324,9 @@ module apf_stride
   logic [NumLanes-1:0] sampled;
   level_row_t [NumLanes-1:0] row;
 
-  assign engine = settings_i.engine[EngStride];
+  assign engine = engine_q;
   assign enable = engine.enable;
-  assign threshold = settings_i.stride_conf_threshold;
+  assign threshold = threshold_q;
 
   always_comb begin : p_settings
     for (int l = 0; l < NumLanes; l++) begin
@@ -310,7 +334,7 @@ module apf_stride
       level = level_i[obs_s1_i[l].gen][EngStride];
       taken[l] = obs_s1_i[l].valid && enable;
       addr_low[l] = obs_s1_i[l].addr[StrideLastW-1:0];
-      region_2m[l] = settings_i.region_2m && obs_s1_i[l].large_page;
+      region_2m[l] = region_mode_q && obs_s1_i[l].large_page;
       sampled[l] = engine.adaptive && (level == '0);
       row[l] = row_of(engine.adaptive, engine.static_row, engine.rows, level);
     end
@@ -353,7 +377,7 @@ module apf_stride
   logic exact;
   first_e first_lane1;
 
-  assign sample_mask = ~({SampleW{1'b1}} << settings_i.level0_shift);
+  assign sample_mask = ~({SampleW{1'b1}} << level0_shift_q);
 
   always_comb begin : p_lanes
     logic hit0;
@@ -504,7 +528,7 @@ module apf_stride
                              && (s3_q[k].way == write_way[l]);
       end
       s3_d[l].conf = write_entry[l].conf;
-      s3_d[l].fill = (row[l].l2_fill && (write_entry[l].conf >= settings_i.l2_fill_threshold))
+      s3_d[l].fill = (row[l].l2_fill && (write_entry[l].conf >= l2_fill_threshold_q))
                      ? FillL2 : FillLlc;
       s3_d[l].region_2m = region_2m[l];
     end
