@@ -25,7 +25,7 @@ operators=(
 )
 control_words='valid|ready|full|empty|enable|fire|hit|match|state|count|ptr|pointer|busy|flush|clear|free|alloc|accepted|drop|end|tick|sticky|level'
 
-next_id=$(awk -F'\t' 'NR > 1 { n++ } END { print n + 1 }' "$table")
+next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 1 }' "$table")
 
 candidates() {
   # Logic lines only: skip comments, declarations, assertions and port lists

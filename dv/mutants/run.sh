@@ -18,8 +18,13 @@ run_one() {
 
   # APPLY
   if [[ $id != base-* ]]; then
-    current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-    if [[ "$current" != "$old" ]]; then
+    # The drawn line is found by its text, nearest to where it was drawn
+    line=$(awk -v text="$old" -v drawn="$line" '
+      { sub(/^[[:space:]]+/, "") }
+      $0 == text { distance = (FNR > drawn) ? FNR - drawn : drawn - FNR
+                   if (best == "" || distance < best) { best = distance; found = FNR } }
+      END { print found }' "$file")
+    if [[ -z "$line" ]]; then
       echo "$id gone"
       return
     fi
