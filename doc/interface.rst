@@ -266,12 +266,49 @@ carries the entry's confidence after the update and the trigger's region.
 Stream engine
 ~~~~~~~~~~~~~
 
-The stream engine is not present in this version. One of its rules is fixed
-already, because the issue queue and the model depend on it: an access matches
-a tracker only when the access's own region size (2 MiB when the region mode
-is 2 MiB and ``large_page`` is set, else 4 KiB) equals the tracker's. An access
-through a 4 KiB mapping therefore never extends a 2 MiB tracker past its own
-page, and it allocates a tracker of its own instead.
+The stream engine is not present in this version, and its rules below are
+fixed ahead of it because the issue queue and the reference model depend on
+them. It has 32 fully associative trackers and takes one access a cycle from
+its intake FIFO (misses and prefetch hits only). A tracker holds its region
+(2 MiB or 4 KiB, with the region's base), the last demand line, the head (the
+last line proposed), a direction (none, ascending or descending), a
+confirmation count (0 to 3) and an active bit. Reset clears every tracker.
+
+An access with line ``L`` and region size ``R`` (2 MiB when the region mode is
+2 MiB and ``large_page`` is set, else 4 KiB) matches a tracker when the
+tracker's region size equals ``R``, ``L`` lies in the tracker's region, and
+either ``|L - last| <= W`` (the programmed window) or the tracker is active and
+``L`` lies beyond ``last`` up to and including ``head`` in its direction.
+Matching on a window rather than on the region lets two streams in one 2 MiB
+region keep two trackers, and the size rule keeps an access through a 4 KiB
+mapping from extending a 2 MiB tracker past its own page. Among several
+matching trackers the lowest-numbered one is taken. An access that matches no
+tracker allocates the lowest-numbered invalid tracker, else the least recently
+used one, with ``last = head = L``, no direction and no confirmations. Every
+match and allocation makes the tracker the most recently used.
+
+For a matched tracker::
+
+    if L == last or L is behind last in the direction:   no change
+    elif direction is none:
+        direction = sign(L - last); last = L; head = L; conf = 1
+    else:                                                  # ahead of last
+        conf = min(conf + 1, 3); last = L
+        if L is beyond head in the direction: head = L
+    if conf >= C (programmed confirmations): active = 1
+    if active and this access changed last: trigger
+
+A trigger proposes the lines after ``head`` in the direction, with distance
+``D`` and degree ``G`` from the engine's settings::
+
+    room  = lines from head to the end of the region in the direction
+    count = min(G, last + D - head, room) in line units, or 0 if not positive
+    level-0 sampling as for the stride engine
+    candidates: head + 1 .. head + count (descending: head - 1 .. head - count)
+    head  = head +/- count
+
+Candidates carry the tracker's confirmation count as their confidence and the
+tracker's region. A region-mode write changes the size of new trackers only.
 
 Levels and settings
 ~~~~~~~~~~~~~~~~~~~
@@ -520,6 +557,11 @@ Global registers
      - ``STRIDE``
      - RW
      - 1:0 confidence threshold (1, 1 to 3)
+   * - 0x034
+     - ``STREAM``
+     - RW
+     - 6:0 window in lines (8, 1 to 64); 9:8 confirmations (2, 1 to 3).
+       Unmapped while the stream engine is not present.
 
 Engine registers
 ~~~~~~~~~~~~~~~~
