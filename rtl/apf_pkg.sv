@@ -202,6 +202,8 @@ package apf_pkg;
     logic [PollClearW-1:0]            poll_clear_interval;
     logic [NumMesh-1:0][LevelW-1:0]   mesh_ceiling;
     logic [ConfW-1:0]                 stride_conf_threshold;
+    logic [DistW-1:0]                 stream_window;
+    logic [ConfW-1:0]                 stream_confirmations;
   } settings_t;
 
   typedef struct packed {

@@ -52,7 +52,8 @@ module apf_regs
     RegFbthr    = 6'h09,
     RegFbctl    = 6'h0A,
     RegMeshceil = 6'h0B,
-    RegStride   = 6'h0C
+    RegStride   = 6'h0C,
+    RegStream   = 6'h0D
   } global_reg_e;
 
   typedef enum logic [1:0] {
@@ -111,6 +112,8 @@ module apf_regs
     logic [PollClearW-1:0]          poll_clear_interval;
     logic [NumMesh-1:0][LevelW-1:0] mesh_ceiling;
     logic [ConfW-1:0]               stride_conf_threshold;
+    logic [DistW-1:0]               stream_window;
+    logic [ConfW-1:0]               stream_confirmations;
   } global_settings_t;
 
   // STATE
@@ -150,7 +153,9 @@ module apf_regs
     mapped = 1'b0;
     if (paddr_i[1:0] == 2'b00 && paddr_i[11:10] == 2'b00) begin
       unique case (area)
-        AreaGlobal: mapped = !paddr_i[7] && paddr_i[6:2] <= 5'(RegStride);
+        AreaGlobal:
+        mapped = !paddr_i[7] && (paddr_i[6:2] <= 5'(RegStride) ||
+                                 (paddr_i[6:2] == 5'(RegStream) && EnginesBuilt[EngStream]));
         AreaEngine: mapped = !paddr_i[7] && row_index < 3'(NumRows) && EnginesBuilt[block_engine];
         AreaEngineCounter:
         mapped = counter_index < 4'(NumEngineCounters) && EnginesBuilt[counter_engine];
@@ -175,6 +180,8 @@ module apf_regs
           RegFbctl: value_ok = pwdata_i[9:0] != '0 && pwdata_i[31:16] != '0;
           RegMeshceil: value_ok = mesh_ok(pwdata_i);
           RegStride: value_ok = pwdata_i[1:0] != '0;
+          RegStream:
+          value_ok = pwdata_i[6:0] >= 7'd1 && pwdata_i[6:0] <= 7'(MaxDistance) && pwdata_i[9:8] != '0;
           default: value_ok = 1'b1;
         endcase
       end
@@ -242,6 +249,8 @@ module apf_regs
       settings_q.poll_clear_interval <= PollClearW'(1024);
       settings_q.mesh_ceiling <= MeshCeilingReset;
       settings_q.stride_conf_threshold <= ConfW'(1);
+      settings_q.stream_window <= DistW'(8);
+      settings_q.stream_confirmations <= ConfW'(2);
     end else if (write_global) begin
       unique case (global_reg)
         RegIssue: begin
@@ -269,6 +278,10 @@ module apf_regs
           for (int m = 0; m < NumMesh; m++) settings_q.mesh_ceiling[m] <= pwdata_i[4*m+:LevelW];
         end
         RegStride: settings_q.stride_conf_threshold <= pwdata_i[1:0];
+        RegStream: begin
+          settings_q.stream_window <= pwdata_i[6:0];
+          settings_q.stream_confirmations <= pwdata_i[9:8];
+        end
         default:   ;
       endcase
     end
@@ -331,6 +344,8 @@ module apf_regs
     settings_o.poll_clear_interval = settings_q.poll_clear_interval;
     settings_o.mesh_ceiling = settings_q.mesh_ceiling;
     settings_o.stride_conf_threshold = settings_q.stride_conf_threshold;
+    settings_o.stream_window = settings_q.stream_window;
+    settings_o.stream_confirmations = settings_q.stream_confirmations;
     for (int e = 0; e < NumEngines; e++) begin
       settings_o.engine[e].enable = active_q[e];
       settings_o.engine[e].adaptive = adaptive_q[e];
@@ -410,6 +425,8 @@ module apf_regs
             end
           end
           RegStride: read_data = ApbDataW'(settings_q.stride_conf_threshold);
+          RegStream:
+          read_data = ApbDataW'({settings_q.stream_confirmations, 1'b0, settings_q.stream_window});
           default: read_data = '0;  // CMD and unmapped
         endcase
       end
