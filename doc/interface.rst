@@ -310,6 +310,14 @@ A trigger proposes the lines after ``head`` in the direction, with distance
 Candidates carry the tracker's confirmation count as their confidence and the
 tracker's region. A region-mode write changes the size of new trackers only.
 
+The engine takes an access from its intake FIFO in every cycle in which the
+FIFO is not empty, so the FIFO's timing is a function of the access sequence.
+An access presented in port cycle ``p`` leaves the FIFO in cycle ``c = max(p +
+2, c')``, where ``c'`` is one cycle after the access ahead of it left, and it
+uses the settings written before cycle ``c``. An access that finds the FIFO
+holding 8 accesses at the end of cycle ``p + 1`` is dropped, lane 0 before lane
+1, counting the access that leaves in that cycle as gone.
+
 Levels and settings
 ~~~~~~~~~~~~~~~~~~~
 
@@ -479,7 +487,9 @@ reset. A transfer gets ``PSLVERR`` and changes nothing when:
 zero and are ignored on writes. A write whose access phase is in cycle ``t``
 updates the register at the rising edge that ends cycle ``t``. The new value is
 in force for every access presented at the training port in cycle ``t`` or
-later, and accesses presented earlier use the old value. Issue-queue decisions
+later, and accesses presented earlier use the old value (an engine fed by an
+intake FIFO takes its settings when the access leaves the FIFO, as its section
+states). Issue-queue decisions
 (cap, LLC sampling, age limit, timeout) use it from cycle ``t + 1`` on, which
 is timing dependent as seen from the ports.
 
