@@ -20,7 +20,7 @@ module apf_counters
     output logic [NumGlobalCounters-1:0][CounterW-1:0] global_count_o
 );
 
-  localparam int unsigned IncW = 5;  // up to 16 queue age-outs a cycle
+  localparam int unsigned IncW = OutstandW;  // up to 48 timeouts a cycle
 
   function automatic logic [CounterW-1:0] saturating_add(input logic [CounterW-1:0] count,
                                                          input logic [IncW-1:0] increment);
@@ -30,7 +30,17 @@ module apf_counters
   endfunction
 
   // INCREMENTS IN REGISTER ORDER
+  // Events are registered once, so that no event logic sits in front of a counter add.
   logic [NumGlobalCounters-1:0][IncW-1:0] global_increment;
+  logic [NumGlobalCounters-1:0][IncW-1:0] global_increment_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_increment_q <= '0;
+    end else begin
+      global_increment_q <= global_increment;
+    end
+  end
 
   always_comb begin
     global_increment    = '0;
@@ -47,6 +57,15 @@ module apf_counters
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     if (EnginesBuilt[e]) begin : g_present
       logic [NumEngineCounters-1:0][IncW-1:0] increment;
+      logic [NumEngineCounters-1:0][IncW-1:0] increment_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          increment_q <= '0;
+        end else begin
+          increment_q <= increment;
+        end
+      end
 
       always_comb begin
         increment    = '0;
@@ -68,7 +87,7 @@ module apf_counters
           end else if (clear_i) begin
             engine_count_o[e][c] <= '0;
           end else begin
-            engine_count_o[e][c] <= saturating_add(engine_count_o[e][c], increment[c]);
+            engine_count_o[e][c] <= saturating_add(engine_count_o[e][c], increment_q[c]);
           end
         end
       end
@@ -85,7 +104,7 @@ module apf_counters
       end else if (clear_i) begin
         global_count_o[c] <= '0;
       end else begin
-        global_count_o[c] <= saturating_add(global_count_o[c], global_increment[c]);
+        global_count_o[c] <= saturating_add(global_count_o[c], global_increment_q[c]);
       end
     end
   end

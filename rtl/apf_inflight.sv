@@ -37,10 +37,9 @@ module apf_inflight
     output logic             spurious_o,
 
     // TIMEOUT
-    output logic timeout_o
+    output logic [OutstandW-1:0] timeout_o  // entries timed out on the last tick
 );
 
-  localparam int unsigned BacklogW = OutstandW + 1;
   localparam int unsigned TallyW = $clog2(NumEntries + 1);
 
   if (NumEntries < 1 || NumEntries > MaxInflight) begin : g_bad_entries
@@ -56,7 +55,7 @@ module apf_inflight
   logic [OutstandW-1:0] count_q;
   logic recent_accept_q;
   logic [SlotW-1:0] recent_accept_slot_q;
-  logic [BacklogW-1:0] backlog_q;
+  logic [TallyW-1:0] timeout_count_q;
 
   // CHECK
   logic [NumEntries-1:0] check_match;
@@ -113,12 +112,10 @@ module apf_inflight
   assign count_o = count_q;
 
   // TIMEOUT
-  // Entries that expire on one tick are reported one a cycle from a backlog.
+  // Entries that expire on one tick are counted together, a cycle after the tick.
   logic [AgeW-1:0] timeout_last;
   logic [NumEntries-1:0] expire;
   logic [TallyW-1:0] expire_count;
-  logic [BacklogW:0] backlog_sum;
-  logic [BacklogW-1:0] backlog_d;
 
   assign timeout_last = timeout_i - AgeW'(1);
 
@@ -130,10 +127,7 @@ module apf_inflight
     end
   end
 
-  assign backlog_sum = {1'b0, backlog_q} + (BacklogW + 1)'(expire_count) -
-      (BacklogW + 1)'(backlog_q != '0);
-  assign backlog_d = backlog_sum[BacklogW] ? '1 : backlog_sum[BacklogW-1:0];
-  assign timeout_o = backlog_q != '0;
+  assign timeout_o = OutstandW'(timeout_count_q);
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,7 +138,7 @@ module apf_inflight
       count_q              <= '0;
       recent_accept_q      <= 1'b0;
       recent_accept_slot_q <= '0;
-      backlog_q            <= '0;
+      timeout_count_q      <= '0;
     end else begin
       for (int i = 0; i < NumEntries; i++) begin
         if (alloc_i && alloc_slot_o == SlotW'(i)) begin
@@ -166,7 +160,7 @@ module apf_inflight
       count_q              <= count_d;
       recent_accept_q      <= accept_i;
       recent_accept_slot_q <= accept_slot_i;
-      backlog_q            <= backlog_d;
+      timeout_count_q      <= expire_count;
     end
   end
 
@@ -217,9 +211,6 @@ module apf_inflight
 
   a_no_alloc_in_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_i && alloc_i));
-
-  a_backlog_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !backlog_sum[BacklogW]);
 
   for (genvar i = 0; i < NumEntries; i++) begin : g_unique
     for (genvar j = i + 1; j < NumEntries; j++) begin : g_pair

@@ -167,7 +167,7 @@ module apf_issue
   logic fill_q;
   logic [LineW-1:0] fill_line_q;
   logic spurious;
-  logic timeout;
+  logic [OutstandW-1:0] timeout;
 
   apf_inflight #(
       .Cfg(Cfg)

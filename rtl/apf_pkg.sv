@@ -231,7 +231,7 @@ package apf_pkg;
     logic [NumEngines-1:0] queue_replace;
     logic [4:0]            queue_age_out;  // entries aged out this cycle
     logic                  spurious;
-    logic                  timeout;
+    logic [OutstandW-1:0]  timeout;  // entries timed out this cycle
   } issue_events_t;
 
   typedef struct packed {

@@ -320,7 +320,7 @@ module apf_regs
     if (!rst_ni) begin
       timeout_q <= 1'b0;
     end else begin
-      timeout_q <= issue_events_i.timeout || (timeout_q && !cmd_q.clear_timeout);
+      timeout_q <= (issue_events_i.timeout != '0) || (timeout_q && !cmd_q.clear_timeout);
     end
   end
 
