@@ -326,6 +326,10 @@ module apf_stride
 
   assign engine = engine_q;
   assign enable = engine.enable;
+
+  // A disable empties the burst FIFO at once, not with the access pipeline
+  logic fifo_enable;
+  assign fifo_enable = settings_i.engine[EngStride].enable;
   assign threshold = threshold_q;
 
   always_comb begin : p_settings
@@ -591,7 +595,7 @@ module apf_stride
     if (!rst_ni) begin
       late_q <= 1'b0;
     end else begin
-      late_q <= s3_q[1].push && (s3_q[1].first == FirstLate) && enable && !cmd_i.flush;
+      late_q <= s3_q[1].push && (s3_q[1].first == FirstLate) && fifo_enable && !cmd_i.flush;
     end
   end
 
@@ -610,7 +614,7 @@ module apf_stride
   ) u_burst (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .enable_i    (enable),
+      .enable_i    (fifo_enable),
       .flush_i     (cmd_i.flush),
       .tick_i      (tick_i),
       .age_limit_i (settings_i.age_limit),
