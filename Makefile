@@ -27,6 +27,9 @@ model-test:
 	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
 	  -o $(BUILD)/model/test_model
 	$(BUILD)/model/test_model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_MODEL_STREAM_PRESENT -Isw -Idv/model $(MODEL_SOURCES) \
+	  dv/model/test_model.c -o $(BUILD)/model/test_model_stream
+	$(BUILD)/model/test_model_stream
 
 unit: $(UNIT_TESTS:%=unit-%)
 
@@ -49,3 +52,13 @@ traces:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=4
+
+.PHONY: synth
+synth:
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl RUN_LOG_NAME_STEM=1_3_timing_wc

@@ -36,12 +36,12 @@ static uint32_t field(uint32_t value, uint32_t shift, uint32_t mask) {
 }
 
 int engine_enabled(int engine) {
-  return APF_ENGINE_PRESENT(engine) && field(m.ctrl, APF_CTRL_ENABLE_SHIFT, APF_CTRL_ENABLE_MASK) &&
+  return ENGINE_PRESENT((unsigned)engine) && field(m.ctrl, APF_CTRL_ENABLE_SHIFT, APF_CTRL_ENABLE_MASK) &&
          (m.ctrl & APF_CTRL_ENG_ENABLE_BIT(engine));
 }
 
-static int engine_adaptive(int engine) {
-  return APF_ENGINE_PRESENT(engine) && (m.ctrl & APF_CTRL_ADAPTIVE_BIT(engine)) != 0;
+int engine_adaptive(int engine) {
+  return ENGINE_PRESENT((unsigned)engine) && (m.ctrl & APF_CTRL_ADAPTIVE_BIT(engine)) != 0;
 }
 
 uint32_t setting_cap(void) { return APF_GET(m.issue, APF_ISSUE_CAP); }
@@ -51,7 +51,7 @@ uint32_t setting_timeout(void) { return APF_GET(m.age, APF_AGE_INFLIGHT_TIMEOUT)
 
 // REGISTER RESET
 static void settings_reset(void) {
-  m.ctrl = APF_CTRL_RESET;
+  m.ctrl = MODEL_CTRL_RESET;
   m.issue = APF_ISSUE_RESET;
   m.age = APF_AGE_RESET;
   m.epoch_length = APF_EPOCH_RESET;
@@ -59,8 +59,11 @@ static void settings_reset(void) {
   m.fbctl = APF_FBCTL_RESET;
   m.meshceil = APF_MESHCEIL_RESET;
   m.stride_cfg = APF_STRIDE_RESET;
-  m.row_static = APF_ROW_STATIC_RESET;
-  for (unsigned l = 0; l < APF_NUM_LEVELS; l++) m.row_level[l] = APF_ROW_LEVEL_RESET(l);
+  m.stream_cfg = APF_STREAM_RESET;
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    m.row_static[e] = APF_ROW_STATIC_RESET;
+    for (unsigned l = 0; l < APF_NUM_LEVELS; l++) m.row_level[e][l] = APF_ROW_LEVEL_RESET(l);
+  }
 
   m.age_limit_peak = setting_age_limit();
   m.timeout_floor = setting_timeout();
@@ -97,7 +100,7 @@ void apf_model_reset(void) {
   settings_reset();
   m.first_epoch = 1;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
-    m.level[e] = APF_ENGINE_PRESENT(e) ? (int)APF_LEVEL_RESET : 0;
+    m.level[e] = ENGINE_PRESENT(e) ? (int)APF_LEVEL_RESET : 0;
     m.level_active[e] = m.level[e];
   }
   m.last_event = cycle;
@@ -124,7 +127,7 @@ static uint32_t present_engine_bits(void) {
   uint32_t bits = APF_CTRL_ENABLE_MASK << APF_CTRL_ENABLE_SHIFT;
   bits |= APF_CTRL_REGION_2M_MASK << APF_CTRL_REGION_2M_SHIFT;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
-    if (APF_ENGINE_PRESENT(e)) bits |= APF_CTRL_ENG_ENABLE_BIT(e) | APF_CTRL_ADAPTIVE_BIT(e);
+    if (ENGINE_PRESENT(e)) bits |= APF_CTRL_ENG_ENABLE_BIT(e) | APF_CTRL_ADAPTIVE_BIT(e);
   return bits;
 }
 
@@ -133,9 +136,14 @@ static int write_ctrl(uint32_t data) {
   if (ABSENT_BIT_WRITE_ERROR && (value & ~present_engine_bits())) return 1;
   value &= present_engine_bits();
 
-  int was_enabled = engine_enabled(APF_ENG_STRIDE);
+  int was_enabled[APF_NUM_ENGINES];
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) was_enabled[e] = engine_enabled((int)e);
   m.ctrl = value;
-  if (was_enabled && !engine_enabled(APF_ENG_STRIDE)) issue_disable();
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    if (!was_enabled[e] || engine_enabled((int)e)) continue;
+    issue_disable((int)e);
+    if (e == APF_ENG_STREAM) stream_disable();
+  }
   return 0;
 }
 
@@ -236,23 +244,33 @@ static int write_register(uint32_t addr, uint32_t data) {
       if (!in_range(value, APF_STRIDE_CONF_THRESHOLD_MIN, APF_STRIDE_CONF_THRESHOLD_MAX)) return 1;
       m.stride_cfg = value;
       return 0;
+    case APF_REG_STREAM:
+      if (!ENGINE_PRESENT(APF_ENG_STREAM)) return 1;
+      value = data & APF_STREAM_BITS;
+      if (!in_range(APF_GET(value, APF_STREAM_WINDOW), APF_STREAM_WINDOW_MIN, APF_STREAM_WINDOW_MAX))
+        return 1;
+      if (!in_range(APF_GET(value, APF_STREAM_CONFIRMATIONS), APF_STREAM_CONFIRMATIONS_MIN,
+                    APF_STREAM_CONFIRMATIONS_MAX))
+        return 1;
+      m.stream_cfg = value;
+      return 0;
     default:
       break;
   }
 
   // Engine rows, present engines only
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
-    if (!APF_ENGINE_PRESENT(e)) continue;
+    if (!ENGINE_PRESENT(e)) continue;
     uint32_t row = data & APF_ROW_BITS;
     if (addr == APF_REG_ENG_STATIC(e)) {
       if (!row_in_range(row)) return 1;
-      m.row_static = row;
+      m.row_static[e] = row;
       return 0;
     }
     for (unsigned l = 0; l < APF_NUM_LEVELS; l++) {
       if (addr != APF_REG_ENG_LEVEL(e, l)) continue;
       if (!row_in_range(row)) return 1;
-      m.row_level[l] = row;
+      m.row_level[e][l] = row;
       return 0;
     }
   }
@@ -278,12 +296,12 @@ static int counter_read(uint32_t addr, uint32_t *data) {
 
 static int counter_value(uint32_t addr, uint32_t *data) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
-    if (!APF_ENGINE_PRESENT(e)) continue;
+    if (!ENGINE_PRESENT(e)) continue;
     if (addr == APF_CNT_ISSUED(e)) *data = m.engine_counter[e][ENG_ISSUED];
     else if (addr == APF_CNT_USEFUL(e)) *data = m.engine_counter[e][ENG_USEFUL];
     else if (addr == APF_CNT_LATE(e)) *data = m.engine_counter[e][ENG_LATE];
     else if (addr == APF_CNT_USELESS(e)) *data = m.engine_counter[e][ENG_USELESS];
-    else if (addr == APF_CNT_INTAKE_DROP(e)) *data = 0;  // the stride engine never drops
+    else if (addr == APF_CNT_INTAKE_DROP(e)) *data = m.engine_counter[e][ENG_INTAKE_DROP];
     else if (addr == APF_CNT_BURST_DROP(e) || addr == APF_CNT_BURST_AGE_OUT(e) ||
              addr == APF_CNT_QUEUE_FULL_DROP(e) || addr == APF_CNT_QUEUE_REPLACE(e))
       return 2;
@@ -305,14 +323,14 @@ static int counter_value(uint32_t addr, uint32_t *data) {
 static uint32_t levels_value(void) {
   uint32_t value = 0;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
-    if (APF_ENGINE_PRESENT(e)) value |= ((uint32_t)m.level[e] & APF_LEVELS_ENG_MASK) << APF_LEVELS_ENG_SHIFT(e);
+    if (ENGINE_PRESENT(e)) value |= ((uint32_t)m.level[e] & APF_LEVELS_ENG_MASK) << APF_LEVELS_ENG_SHIFT(e);
   return value;
 }
 
 static int read_register(uint32_t addr, uint32_t *data) {
   switch (addr) {
     case APF_REG_ID: *data = APF_ID_VALUE; return 0;
-    case APF_REG_HWCFG: *data = APF_HWCFG_RESET; return 0;
+    case APF_REG_HWCFG: *data = MODEL_ENGINES; return 0;
     case APF_REG_CTRL: *data = m.ctrl; return 0;
     case APF_REG_CMD: *data = 0; return 0;
     case APF_REG_STATUS: return status_read(data);
@@ -327,17 +345,21 @@ static int read_register(uint32_t addr, uint32_t *data) {
     case APF_REG_FBCTL: *data = m.fbctl; return 0;
     case APF_REG_MESHCEIL: *data = m.meshceil; return 0;
     case APF_REG_STRIDE: *data = m.stride_cfg; return 0;
+    case APF_REG_STREAM:
+      if (!ENGINE_PRESENT(APF_ENG_STREAM)) return 1;
+      *data = m.stream_cfg;
+      return 0;
     default: break;
   }
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
-    if (!APF_ENGINE_PRESENT(e)) continue;
+    if (!ENGINE_PRESENT(e)) continue;
     if (addr == APF_REG_ENG_STATIC(e)) {
-      *data = m.row_static;
+      *data = m.row_static[e];
       return 0;
     }
     for (unsigned l = 0; l < APF_NUM_LEVELS; l++) {
       if (addr == APF_REG_ENG_LEVEL(e, l)) {
-        *data = m.row_level[l];
+        *data = m.row_level[e][l];
         return 0;
       }
     }
@@ -436,35 +458,40 @@ static int32_t sign_extend24(uint32_t value) {
   return (value & 0x800000u) ? (int32_t)value - (1 << 24) : (int32_t)value;
 }
 
-static uint32_t engine_row(int engine) {
-  if (engine_adaptive(engine)) return m.row_level[m.level_active[engine]];
-  return m.row_static;
+uint32_t engine_row(int engine, int level) {
+  if (engine_adaptive(engine)) return m.row_level[engine][level];
+  return m.row_static[engine];
 }
 
 // Level-0 sampling, returns 1 when the trigger is suppressed
-static int level0_suppressed(int engine) {
-  if (!engine_adaptive(engine) || m.level_active[engine] != 0) return 0;
+int level0_suppressed(int engine, int level) {
+  if (!engine_adaptive(engine) || level != 0) return 0;
   uint32_t shift = APF_GET(m.fbctl, APF_FBCTL_LEVEL0_SHIFT);
-  int pass = m.sample_counter == 0;
-  m.sample_counter = (m.sample_counter + 1) & ((1u << shift) - 1);
+  int pass = m.sample_counter[engine] == 0;
+  m.sample_counter[engine] = (m.sample_counter[engine] + 1) & ((1u << shift) - 1);
   return !pass;
+}
+
+int candidate_fill(uint32_t row, int conf) {
+  int l2 = APF_GET(row, APF_ROW_L2_FILL) && (uint32_t)conf >= APF_GET(m.issue, APF_ISSUE_L2_FILL_THRESHOLD);
+  return l2 ? 0 : 1;
 }
 
 static void stride_trigger(stride_entry_t *entry, uint64_t addr, int region_shift) {
   int64_t step = entry->stride;
   if (step > -64 && step < 64) step = step > 0 ? 64 : -64;
 
-  uint32_t row = engine_row(APF_ENG_STRIDE);
+  int level = m.level_active[APF_ENG_STRIDE];
+  uint32_t row = engine_row(APF_ENG_STRIDE, level);
   int distance = (int)APF_GET(row, APF_ROW_DISTANCE);
   int degree = (int)APF_GET(row, APF_ROW_DEGREE);
-  int l2_fill = (int)APF_GET(row, APF_ROW_L2_FILL);
 
   int count = 0;
   if (entry->ahead < distance) count = degree < distance - entry->ahead ? degree : distance - entry->ahead;
-  if (count > 0 && level0_suppressed(APF_ENG_STRIDE)) count = 0;
+  if (count > 0 && level0_suppressed(APF_ENG_STRIDE, level)) count = 0;
 
   int conf = entry->conf;
-  int fill = (l2_fill && (uint32_t)conf >= APF_GET(m.issue, APF_ISSUE_L2_FILL_THRESHOLD)) ? 0 : 1;
+  int fill = candidate_fill(row, conf);
   int64_t base = (int64_t)addr;
   for (int k = entry->ahead + 1; k <= entry->ahead + count; k++) {
     int64_t target = base + k * step;
@@ -542,6 +569,7 @@ void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_p
     return;
   }
   if (engine_enabled(APF_ENG_STRIDE)) stride_access(pc, addr & ((1ull << 52) - 1), large_page);
+  if ((kind == 1 || kind == 2) && engine_enabled(APF_ENG_STREAM)) stream_intake(line, large_page);
 }
 
 // FEEDBACK CONTROLLER
@@ -573,7 +601,7 @@ static int level_judge(int engine) {
 
 static void epoch_end(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
-    if (APF_ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
+    if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
   counter_add(&m.epochs);
 
   memset(m.issued, 0, sizeof m.issued);
@@ -595,7 +623,7 @@ void apf_model_feedback(int kind, uint64_t line, int source, int victim_valid, u
   line &= LINE_MASK;
   int engine = source & 3;
   uint32_t *counters = m.engine_counter[engine];
-  int present = APF_ENGINE_PRESENT(engine);
+  int present = ENGINE_PRESENT((unsigned)engine);
 
   switch (kind & 3) {
     case 0:
@@ -637,6 +665,9 @@ void apf_model_end_cycle(void) {
   issue_end_cycle();
   m.counters_cleared = 0;
   m.cycle++;
+
+  // The stream engine takes its settings before the writes of the new cycle
+  stream_pop();
 }
 
 // QUERIES

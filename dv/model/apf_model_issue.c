@@ -171,7 +171,7 @@ static void candidate_resolve_before(uint64_t cycle) {
 // longer reach the output register. The last handshake is the reference
 // because a stalled output register keeps its request for any time.
 static void candidate_expire(void) {
-  uint64_t window = 2ull * TICK_CYCLES * m.age_limit_peak + CHECK_WINDOW_CYCLES + CANDIDATE_MARGIN_CYCLES;
+  uint64_t window = 2ull * TICK_CYCLES * m.age_limit_peak + CHECK_CYCLES + CANDIDATE_MARGIN_CYCLES;
   while (m.candidate_head < m.candidate_tail && candidate_at(m.candidate_head)->cycle + window < m.last_issue) {
     candidate_settle(candidate_at(m.candidate_head));
     candidate_at(m.candidate_head)->consumed = 1;
@@ -179,7 +179,7 @@ static void candidate_expire(void) {
   }
   if (m.candidate_resolve < m.candidate_head) m.candidate_resolve = m.candidate_head;
   while (m.candidate_resolve < m.candidate_tail &&
-         candidate_at(m.candidate_resolve)->cycle + CHECK_WINDOW_CYCLES <= m.cycle)
+         candidate_at(m.candidate_resolve)->cycle + CHECK_CYCLES <= m.cycle)
     candidate_resolve(m.candidate_resolve++);
 
   if (m.candidate_open < m.candidate_head) m.candidate_open = m.candidate_head;
@@ -341,12 +341,12 @@ void issue_reset_predictions(void) {
   memset(m.prediction_bucket, 0, sizeof m.prediction_bucket);
 }
 
-static prediction_t *prediction_find(uint64_t line) {
+static prediction_t *prediction_find(uint64_t line, int engine) {
   if (!m.prediction_bucket[line_bucket(line)]) return NULL;
   prediction_t *found = NULL;
   for (uint64_t i = m.prediction_tail; i > m.prediction_head; i--) {
     prediction_t *prediction = prediction_at(i - 1);
-    if (prediction->state == PRED_DEAD || prediction->line != line) continue;
+    if (prediction->state == PRED_DEAD || prediction->line != line || prediction->engine != engine) continue;
     if (prediction->state == PRED_FIRM) return prediction;
     if (found == NULL) found = prediction;
   }
@@ -363,13 +363,15 @@ static void prediction_merge(prediction_t *prediction, int source, int conf, int
 }
 
 // The recent-issue window is certain only when every request still ahead of
-// the candidate is counted, so a line near the window's end is optional.
+// the candidate is counted, so a line near the window's end is optional. Each
+// engine keeps its own sequence, and a line that another engine also predicts
+// gets an entry in both.
 void prediction_add(uint64_t line, int source, int conf, int fill) {
   int depth = history_depth(line);
   if (depth != 0 && (uint64_t)depth + m.prediction_live <= RECENT_ISSUES) return;
   int state = depth != 0 ? PRED_OPTIONAL : PRED_FIRM;
 
-  prediction_t *pending = prediction_find(line);
+  prediction_t *pending = prediction_find(line, source);
   if (pending != NULL) {
     prediction_merge(pending, source, conf, fill);
     if (pending->state == PRED_FIRM) return;
@@ -384,6 +386,7 @@ void prediction_add(uint64_t line, int source, int conf, int fill) {
   prediction->line = line;
   prediction->cycle = m.cycle;
   prediction->state = (uint8_t)state;
+  prediction->engine = (uint8_t)source;
   prediction->alternatives = 1;
   prediction->source[0] = (uint8_t)source;
   prediction->conf[0] = (uint8_t)conf;
@@ -403,36 +406,74 @@ static void prediction_kill_state(int state) {
     if (prediction_at(i)->state == state) prediction_set(prediction_at(i), PRED_DEAD);
 }
 
+static void prediction_kill_line(uint64_t line) {
+  for (uint64_t j = m.prediction_head; m.prediction_bucket[line_bucket(line)] && j < m.prediction_tail; j++)
+    if (prediction_at(j)->line == line) prediction_set(prediction_at(j), PRED_DEAD);
+}
+
+// The request must be the next firm line of at least one engine's sequence.
+// Its source, confidence and fill may be those of any engine that predicts it,
+// because a merge between engines keeps either.
 static void prediction_issue(uint64_t line, int fill, int source, int conf) {
-  prediction_t *blocker = NULL;
-  uint64_t i;
-  for (i = m.prediction_head; i < m.prediction_tail; i++) {
+  uint64_t found[APF_NUM_ENGINES];
+  prediction_t *blocker[APF_NUM_ENGINES] = {NULL};
+  prediction_t *first_blocker = NULL;
+  prediction_t *first_found = NULL;
+  int any = 0;
+  int open = 0;
+  int remaining = m.prediction_bucket[line_bucket(line)];
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) found[e] = m.prediction_tail;
+
+  // Scan until every live prediction in the line's bucket was seen
+  for (uint64_t i = m.prediction_head; i < m.prediction_tail && remaining > 0; i++) {
     prediction_t *prediction = prediction_at(i);
     if (prediction->state == PRED_DEAD) continue;
-    if (prediction->line == line) break;
-    if (prediction->state == PRED_FIRM && blocker == NULL) blocker = prediction;
+    if (line_bucket(prediction->line) == line_bucket(line)) remaining--;
+    int e = prediction->engine;
+    if (found[e] != m.prediction_tail) continue;
+    if (prediction->line == line) {
+      found[e] = i;
+      any = 1;
+      if (blocker[e] == NULL) open = 1;
+      if (first_found == NULL) first_found = prediction;
+      continue;
+    }
+    if (prediction->state != PRED_FIRM || blocker[e] != NULL) continue;
+    blocker[e] = prediction;
+    if (first_blocker == NULL) first_blocker = prediction;
   }
-  if (i == m.prediction_tail) {
-    if (blocker != NULL) model_fail("line 0x%llx issued, predicted 0x%llx", hex(line), hex(blocker->line));
+
+  if (!any) {
+    for (uint64_t i = m.prediction_head; first_blocker == NULL && i < m.prediction_tail; i++)
+      if (prediction_at(i)->state == PRED_FIRM) first_blocker = prediction_at(i);
+    if (first_blocker != NULL) model_fail("line 0x%llx issued, predicted 0x%llx", hex(line), hex(first_blocker->line));
     else model_fail("line 0x%llx issued, no request predicted", hex(line));
     return;
   }
-
-  prediction_t *found = prediction_at(i);
-  if (blocker != NULL) {
-    model_fail("line 0x%llx issued ahead of predicted 0x%llx", hex(line), hex(blocker->line));
-    prediction_set(found, PRED_DEAD);
+  if (!open) {
+    model_fail("line 0x%llx issued ahead of predicted 0x%llx", hex(line), hex(blocker[first_found->engine]->line));
+    for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
+      if (found[e] != m.prediction_tail) prediction_set(prediction_at(found[e]), PRED_DEAD);
     prediction_pop();
     return;
   }
-  if (!prediction_accepts(found, fill, source, conf))
+
+  int accepted = 0;
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
+    if (found[e] != m.prediction_tail && prediction_accepts(prediction_at(found[e]), fill, source, conf)) accepted = 1;
+  if (!accepted)
     model_fail("line 0x%llx issued with source %d conf %d fill %d, predicted source %d conf %d fill %d",
-               hex(line), source, conf, fill, found->source[0], found->conf[0], found->fill[0]);
-  for (uint64_t j = m.prediction_head; j <= i; j++) prediction_set(prediction_at(j), PRED_DEAD);
+               hex(line), source, conf, fill, first_found->source[0], first_found->conf[0], first_found->fill[0]);
+
+  // Lines skipped ahead of it in an open sequence were dropped
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    if (found[e] == m.prediction_tail || blocker[e] != NULL) continue;
+    for (uint64_t j = m.prediction_head; j < found[e]; j++)
+      if (prediction_at(j)->engine == e) prediction_set(prediction_at(j), PRED_DEAD);
+  }
 
   // Later candidates of the line are merged or dropped
-  for (uint64_t j = i + 1; m.prediction_bucket[line_bucket(line)] && j < m.prediction_tail; j++)
-    if (prediction_at(j)->line == line) prediction_set(prediction_at(j), PRED_DEAD);
+  prediction_kill_line(line);
   prediction_pop();
 }
 
@@ -445,7 +486,7 @@ static void prediction_expire(void) {
     prediction_t *prediction = prediction_at(i);
     int state = prediction->state;
     if (state == PRED_FIRM || state == PRED_DEAD) continue;
-    uint64_t window = state == PRED_CONDITIONAL ? CHECK_WINDOW_CYCLES : 2 * CHECK_WINDOW_CYCLES;
+    uint64_t window = state == PRED_CONDITIONAL ? CHECK_CYCLES : 2 * CHECK_CYCLES;
     if (prediction->cycle + window < m.cycle) prediction_set(prediction, PRED_DEAD);
   }
   prediction_pop();
@@ -488,7 +529,7 @@ int apf_model_issue(uint64_t line, int fill, int source, int conf) {
   if (m.exact) prediction_issue(line, fill, source, conf);
 
   // Bookkeeping
-  if (APF_ENGINE_PRESENT((unsigned)source)) counter_add(&m.engine_counter[source][ENG_ISSUED]);
+  if (ENGINE_PRESENT((unsigned)source)) counter_add(&m.engine_counter[source][ENG_ISSUED]);
   if (fill == 0) epoch_add(&m.issued[source]);
   if (m.exact) load_low = m.cycle > LOAD_SLACK_CYCLES ? m.cycle - LOAD_SLACK_CYCLES : 0;
   inflight_add(line, load_low);
@@ -537,9 +578,11 @@ void issue_flush(void) {
   }
 }
 
-void issue_disable(void) {
-  for (uint64_t i = m.prediction_head; i < m.prediction_tail; i++)
-    if (prediction_at(i)->state == PRED_FIRM) prediction_set(prediction_at(i), PRED_OPTIONAL);
+void issue_disable(int engine) {
+  for (uint64_t i = m.prediction_head; i < m.prediction_tail; i++) {
+    prediction_t *prediction = prediction_at(i);
+    if (prediction->state == PRED_FIRM && prediction->engine == engine) prediction_set(prediction, PRED_OPTIONAL);
+  }
 }
 
 // CYCLE END

@@ -5,6 +5,21 @@
 
 #include "apf_regs.h"
 
+// ENGINES
+// Defining APF_MODEL_STREAM_PRESENT adds the stream engine to the engines of
+// apf_regs.h, so the model can be checked before the stream RTL is built.
+#ifdef APF_MODEL_STREAM_PRESENT
+#define MODEL_ENGINES (APF_ENGINES_BUILT | (1u << APF_ENG_STREAM))
+#else
+#define MODEL_ENGINES APF_ENGINES_BUILT
+#endif
+#define ENGINE_PRESENT(e) ((MODEL_ENGINES >> (e)) & 1u)
+#define ENGINE_COUNT                                                           \
+  (ENGINE_PRESENT(0u) + ENGINE_PRESENT(1u) + ENGINE_PRESENT(2u) + ENGINE_PRESENT(3u))
+#define MODEL_CTRL_RESET                                                       \
+  (APF_CTRL_RESET | (MODEL_ENGINES << APF_CTRL_ENG_ENABLE_SHIFT) |             \
+   (MODEL_ENGINES << APF_CTRL_ADAPTIVE_SHIFT))
+
 // SIZES
 #define LINE_MASK ((1ull << 46) - 1)
 #define ADDR24_MASK 0xFFFFFFu
@@ -19,6 +34,10 @@
 #define MAX_BURST 8
 #define LINE_BUCKETS 65536
 #define FREED_RING 16
+#define STREAM_TRACKERS 32
+#define INTAKE_DEPTH 8
+#define INTAKE_SLOTS 16
+#define CONF_MAX 3
 
 // MODEL CHOICES
 // Readings of open points and timing bounds, one switch each
@@ -34,9 +53,18 @@
 #define TIMEOUT_SLACK_CYCLES 8       // timeout detection and free latency
 #define QUIET_CYCLES 32              // STATUS is checked after this many idle cycles
 #define LEVEL_SETTLE_CYCLES 8        // LEVELS is not checked this soon after a boundary
+#define QUEUE_SHARE_CYCLES 32        // later check for each further engine present
+#define CHECK_CYCLES (CHECK_WINDOW_CYCLES + QUEUE_SHARE_CYCLES * (ENGINE_COUNT - 1u))
+
+// Stream engine readings
+#define STREAM_REGION_AT_POP 1          // region mode taken with the other settings at the pop
+#define STREAM_POP_CHECKS_ENABLE 1      // an access popped while the engine is disabled is discarded
+#define STREAM_DISABLE_EMPTIES_INTAKE 0 // 1 empties the intake FIFO when the engine is disabled
+#define STREAM_ALLOC_CLEARS_ACTIVE 1    // a reallocated tracker starts inactive
+#define STREAM_ACTIVE_STICKY 1          // 0 clears active when conf falls below a raised C
 
 // ENGINE COUNTER SLOTS
-enum { ENG_ISSUED, ENG_USEFUL, ENG_LATE, ENG_USELESS, ENG_SLOTS };
+enum { ENG_ISSUED, ENG_USEFUL, ENG_LATE, ENG_USELESS, ENG_INTAKE_DROP, ENG_SLOTS };
 
 // PREDICTION STATES
 enum { PRED_FIRM, PRED_OPTIONAL, PRED_CONDITIONAL, PRED_FLUSHED, PRED_DEAD };
@@ -49,6 +77,26 @@ typedef struct {
   int conf;
   int ahead;
 } stride_entry_t;
+
+typedef struct {
+  int valid;
+  int shift;        // region size, 12 or 21
+  uint64_t region;  // line >> (shift - 6)
+  uint64_t last;
+  uint64_t head;
+  int direction;
+  int conf;
+  int active;
+  uint64_t used;
+} tracker_t;
+
+typedef struct {
+  uint64_t line;
+  uint64_t leave;
+  uint8_t large_page;
+  uint8_t region_2m;  // region mode when the access was presented
+  uint8_t level;
+} intake_t;
 
 typedef struct {
   uint64_t line;
@@ -65,6 +113,7 @@ typedef struct {
   uint64_t line;
   uint64_t cycle;
   uint8_t state;
+  uint8_t engine;  // sequence the prediction belongs to
   uint8_t alternatives;
   uint8_t source[4];
   uint8_t conf[4];
@@ -98,8 +147,9 @@ typedef struct {
   uint32_t fbctl;
   uint32_t meshceil;
   uint32_t stride_cfg;
-  uint32_t row_static;
-  uint32_t row_level[APF_NUM_LEVELS];
+  uint32_t stream_cfg;
+  uint32_t row_static[APF_NUM_ENGINES];
+  uint32_t row_level[APF_NUM_ENGINES][APF_NUM_LEVELS];
   uint32_t age_limit_peak;
   uint32_t timeout_floor;
   uint32_t timeout_peak;
@@ -128,7 +178,15 @@ typedef struct {
   // STRIDE ENGINE
   stride_entry_t table[STRIDE_SETS][STRIDE_WAYS];
   uint8_t plru[STRIDE_SETS];
-  uint32_t sample_counter;
+  uint32_t sample_counter[APF_NUM_ENGINES];
+
+  // STREAM ENGINE
+  tracker_t tracker[STREAM_TRACKERS];
+  uint64_t tracker_clock;
+  intake_t intake[INTAKE_SLOTS];
+  int intake_head;
+  int intake_count;
+  uint64_t intake_last_leave;
 
   // EPOCHS AND LEVELS
   uint32_t epoch_accesses;
@@ -208,6 +266,10 @@ void model_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
 void counter_add(uint32_t *counter);
 void epoch_add(uint32_t *count);
 int engine_enabled(int engine);
+int engine_adaptive(int engine);
+uint32_t engine_row(int engine, int level);
+int level0_suppressed(int engine, int level);
+int candidate_fill(uint32_t row, int conf);
 uint32_t setting_cap(void);
 uint32_t setting_llc_shift(void);
 uint32_t setting_age_limit(void);
@@ -217,11 +279,16 @@ uint32_t setting_timeout(void);
 void issue_reset(void);
 void issue_reset_predictions(void);
 void issue_flush(void);
-void issue_disable(void);
+void issue_disable(int engine);
 void issue_end_cycle(void);
 void candidate_add(uint64_t line, int source, int conf, int fill);
 void prediction_add(uint64_t line, int source, int conf, int fill);
 void fill_done(uint64_t line);
 int status_read(uint32_t *data);
+
+// STREAM ENGINE
+void stream_intake(uint64_t line, int large_page);
+void stream_pop(void);
+void stream_disable(void);
 
 #endif

@@ -3,6 +3,13 @@
 #include <time.h>
 
 #include "apf_model.h"
+#include "apf_model_state.h"
+
+// EXPECTED WITH AND WITHOUT THE STREAM ENGINE
+#define STREAM_BUILT ENGINE_PRESENT(APF_ENG_STREAM)
+#define HWCFG_EXPECTED (STREAM_BUILT ? 0x3u : 0x1u)
+#define CTRL_EXPECTED (STREAM_BUILT ? 0x333u : 0x113u)
+#define LEVELS_EXPECTED (STREAM_BUILT ? 0x22u : 0x2u)
 
 static int passed;
 static int failed;
@@ -102,7 +109,7 @@ static int stream_conf(int j) { return j <= 6 ? 1 : j <= 10 ? 2 : 3; }
 // REGISTERS
 static void test_reset_values(void) {
   static const uint32_t table[][2] = {
-      {0x000, 0x41504601}, {0x004, 0x1},        {0x008, 0x113},      {0x00C, 0x0},        {0x014, 0x2},
+      {0x000, 0x41504601}, {0x004, HWCFG_EXPECTED}, {0x008, CTRL_EXPECTED}, {0x00C, 0x0}, {0x014, LEVELS_EXPECTED},
       {0x018, 0x4130},     {0x01C, 0x01000020}, {0x020, 0x1000},     {0x024, 0x1A2080C0}, {0x028, 0x04003020},
       {0x02C, 0x1244},     {0x030, 0x1},        {0x100, 0x10410},    {0x104, 0x10104},    {0x108, 0x10208},
       {0x10C, 0x10410},    {0x110, 0x10620},    {0x114, 0x10840},    {0x200, 0},          {0x204, 0},
@@ -114,6 +121,18 @@ static void test_reset_values(void) {
     char name[64];
     snprintf(name, sizeof name, "reset value at 0x%03x", table[i][0]);
     expect_read(table[i][0], table[i][1], name);
+  }
+
+  // Stream block, mapped with the stream engine only
+  static const uint32_t stream_table[][2] = {
+      {0x034, 0x208},   {0x120, 0x10410}, {0x124, 0x10104}, {0x128, 0x10208}, {0x12C, 0x10410},
+      {0x130, 0x10620}, {0x134, 0x10840}, {0x240, 0},       {0x244, 0},       {0x248, 0},
+      {0x24C, 0},       {0x250, 0},
+  };
+  for (unsigned i = 0; STREAM_BUILT && i < sizeof stream_table / sizeof stream_table[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "stream reset value at 0x%03x", stream_table[i][0]);
+    expect_read(stream_table[i][0], stream_table[i][1], name);
   }
 
   static const uint32_t unpredictable[] = {0x214, 0x218, 0x21C, 0x220, 0x310, 0x314};
@@ -130,8 +149,9 @@ static void test_reset_values(void) {
 }
 
 static void test_apb_errors(void) {
-  static const uint32_t unmapped[] = {0x002, 0x034, 0x118, 0x11C, 0x120, 0x140, 0x17C,
-                                      0x224, 0x240, 0x2C0, 0x31C, 0x400, 0xFFC};
+  static const uint32_t unmapped[] = {0x002, 0x118, 0x11C, 0x138, 0x13C, 0x140, 0x17C,
+                                      0x224, 0x264, 0x2C0, 0x31C, 0x400, 0xFFC};
+  static const uint32_t stream_block[] = {0x034, 0x120, 0x134, 0x240, 0x250, 0x260};
   uint32_t data;
   start(0);
   for (unsigned i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
@@ -142,6 +162,14 @@ static void test_apb_errors(void) {
     expect_value(data, 0, name);
     expect_value((uint64_t)write_cycle(unmapped[i], 0x10410), 1, name);
   }
+  for (unsigned i = 0; !STREAM_BUILT && i < sizeof stream_block / sizeof stream_block[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "stream block unmapped at 0x%03x", stream_block[i]);
+    data = 1;
+    expect_value((uint64_t)read_status(stream_block[i], &data), 1, name);
+    expect_value(data, 0, name);
+    expect_value((uint64_t)write_cycle(stream_block[i], 0x208), 1, name);
+  }
 
   static const uint32_t read_only[] = {0x000, 0x004, 0x010, 0x014, 0x200, 0x210, 0x220, 0x300, 0x318};
   for (unsigned i = 0; i < sizeof read_only / sizeof read_only[0]; i++)
@@ -149,7 +177,7 @@ static void test_apb_errors(void) {
 
   expect_value((uint64_t)apf_model_apb_write(0x008, 0x0, 0x7), 1, "partial write");
   end_cycle();
-  expect_read(0x008, 0x113, "partial write changes nothing");
+  expect_read(0x008, CTRL_EXPECTED, "partial write changes nothing");
 
   static const uint32_t bad[][2] = {
       {0x018, 0x4100},     {0x018, 0x4131},     {0x01C, 0x01000000}, {0x01C, 0x00000020},
@@ -170,7 +198,7 @@ static void test_apb_errors(void) {
       {0x018, 0xFFFF8030, 0x0030},  {0x018, 0x7301, 0x7301},     {0x020, 1024, 1024},
       {0x020, 65536, 65536},        {0x024, 0x1A208080, 0x1A208080}, {0x02C, 0x4444, 0x4444},
       {0x030, 3, 3},                {0x100, 0x10840, 0x10840},   {0x104, 0xFFFEF101, 0x00000101},
-      {0x008, 0xFFFFFFFF, 0x113},   {0x008, 0x0, 0x0},           {0x00C, 0x0, 0x0},
+      {0x008, 0xFFFFFFFF, CTRL_EXPECTED}, {0x008, 0x0, 0x0},     {0x00C, 0x0, 0x0},
   };
   for (unsigned i = 0; i < sizeof good / sizeof good[0]; i++) {
     char name[64];
@@ -178,6 +206,31 @@ static void test_apb_errors(void) {
     expect_value((uint64_t)write_cycle(good[i][0], good[i][1]), 0, name);
     expect_read(good[i][0], good[i][2], name);
   }
+  if (!STREAM_BUILT) return;
+
+  // Stream register and block
+  static const uint32_t stream_bad[][2] = {
+      {0x034, 0x200}, {0x034, 0x241}, {0x034, 0x008}, {0x120, 0x10400}, {0x134, 0x10941},
+  };
+  for (unsigned i = 0; i < sizeof stream_bad / sizeof stream_bad[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "stream out of range 0x%08x at 0x%03x", stream_bad[i][1], stream_bad[i][0]);
+    expect_value((uint64_t)write_cycle(stream_bad[i][0], stream_bad[i][1]), 1, name);
+  }
+  expect_read(0x034, 0x208, "STREAM unchanged after bad writes");
+  expect_value((uint64_t)write_cycle(0x250, 0), 1, "stream intake drops are read-only");
+
+  static const uint32_t stream_good[][3] = {
+      {0x034, 0xFFFFFF09, 0x309}, {0x034, 0x140, 0x140}, {0x034, 0x201, 0x201},
+      {0x120, 0x10101, 0x10101}, {0x134, 0x00140, 0x00140}, {0x008, 0x220, 0x220},
+  };
+  for (unsigned i = 0; i < sizeof stream_good / sizeof stream_good[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "stream write 0x%08x at 0x%03x", stream_good[i][1], stream_good[i][0]);
+    expect_value((uint64_t)write_cycle(stream_good[i][0], stream_good[i][1]), 0, name);
+    expect_read(stream_good[i][0], stream_good[i][2], name);
+  }
+  expect_read(0x100, 0x10840, "stride STATIC apart from the stream's");
 }
 
 // STRIDE ENGINE
@@ -520,7 +573,7 @@ static void test_levels(void) {
   expect_value((uint64_t)apf_model_level(0), 1, "inaccurate steps down");
   expect_value((uint64_t)read_status(0x014, &data), 2, "LEVELS unchecked next to a boundary");
   idle(9);
-  expect_read(0x014, 1, "LEVELS after a boundary");
+  expect_read(0x014, STREAM_BUILT ? 0x21 : 0x1, "LEVELS after a boundary");
   idle(2);
 
   run_epoch(40, 40, 0, 0, 0);
@@ -601,6 +654,428 @@ static void test_level0_sampling(void) {
   }
 }
 
+// STREAM ENGINE
+#define STREAM_ONLY 0x323u  // stride disabled, stream adaptive
+#define REGION_LINE 0x100000ull
+#define PAGE_LINE 0x200000ull
+
+static int outstanding(void) { return apf_model_outstanding_candidates(); }
+
+static void start_stream(void) {
+  start(1);
+  write_cycle(0x008, STREAM_ONLY);
+}
+
+static void miss_with_pc(uint64_t pc, uint64_t line, int large_page) {
+  apf_model_train(0, pc, line << 6, 1, large_page);
+  end_cycle();
+}
+
+static void miss_line(uint64_t line, int large_page) { miss_with_pc(0x8000, line, large_page); }
+
+// Lines first, first + step, ... count of them, one a cycle
+static void miss_run(uint64_t first, int64_t step, int count, int large_page) {
+  for (int i = 0; i < count; i++) miss_line(first + (uint64_t)(step * i), large_page);
+}
+
+static int issue_from(uint64_t line, int source, int conf) {
+  int error = apf_model_issue(line, 0, source, conf);
+  end_cycle();
+  return error;
+}
+
+// Issues first, first + step, ... and returns how many were refused
+static int issue_run(uint64_t first, int64_t step, int count, int source, int conf) {
+  int errors = 0;
+  for (int i = 0; i < count; i++) errors += issue_from(first + (uint64_t)(step * i), source, conf) != 0;
+  return errors;
+}
+
+static void test_stream_ascending(void) {
+  uint64_t b = REGION_LINE + 40;
+  start_stream();
+  miss_run(b, 1, 3, 1);
+  expect_value((uint64_t)outstanding(), 0, "stream: third access still in the intake FIFO");
+  idle(1);
+  expect_value((uint64_t)outstanding(), 4, "stream: third access triggers two cycles after it");
+  end_cycle();
+  expect(issue_from(b + 4, 1, 2) != 0, "stream: out of order issue is caught");
+  expect(issue_from(b + 3, 1, 2) == 0, "stream: first candidate");
+  expect_value((uint64_t)issue_run(b + 5, 1, 2, 1, 2), 0, "stream: rest of the first burst");
+
+  miss_line(b + 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "stream: fourth access proposes four more");
+  expect(issue_from(b + 7, 1, 2) != 0, "stream: confidence is the confirmation count");
+
+  start_stream();
+  miss_run(b, 1, 4, 1);
+  idle(2);
+  expect_value((uint64_t)issue_run(b + 3, 1, 8, 1, 0), 8, "stream: conf 0 refused");
+
+  start_stream();
+  miss_run(b, 1, 4, 1);
+  idle(2);
+  expect_value((uint64_t)issue_run(b + 3, 1, 4, 1, 2), 0, "stream: first burst conf 2");
+  expect_value((uint64_t)issue_run(b + 7, 1, 4, 1, 3), 0, "stream: second burst conf 3");
+  miss_run(b + 4, 1, 4, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 13, "stream: bursts shrink as the head reaches distance 16");
+  expect_value((uint64_t)issue_run(b + 11, 1, 13, 1, 3), 0, "stream: lines up to last + 16");
+  miss_line(b + 8, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 1, "stream: steady state, one line an access");
+  expect_value((uint64_t)issue_run(b + 24, 1, 1, 1, 3), 0, "stream: steady state line");
+
+  // No issue in the trigger cycle
+  start_stream();
+  miss_run(b, 1, 3, 1);
+  idle(1);
+  expect(issue_from(b + 3, 1, 2) != 0, "stream: no issue in the trigger cycle");
+
+  // Three confirmations
+  start_stream();
+  write_cycle(0x034, 0x308);
+  miss_run(b, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "stream: C = 3 waits for a fourth access");
+  miss_line(b + 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "stream: C = 3 triggers on the fourth");
+  expect_value((uint64_t)issue_run(b + 4, 1, 4, 1, 3), 0, "stream: C = 3 burst");
+}
+
+static void test_stream_descending(void) {
+  uint64_t d = REGION_LINE + 5000;
+  start_stream();
+  miss_run(d, -1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "descending: third access triggers");
+  expect_value((uint64_t)issue_run(d - 3, -1, 4, 1, 2), 0, "descending: first burst");
+  miss_line(d - 3, 1);
+  idle(2);
+  expect_value((uint64_t)issue_run(d - 7, -1, 4, 1, 3), 0, "descending: second burst");
+  miss_line(d + 1, 1);
+  miss_line(d - 2, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "descending: accesses behind last change nothing");
+
+  // Region start and end of a 4 KiB page
+  start_stream();
+  miss_run(PAGE_LINE + 5, -1, 3, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 3, "descending: burst stops at the page start");
+  expect_value((uint64_t)issue_run(PAGE_LINE + 2, -1, 3, 1, 2), 0, "descending: lines 2, 1, 0");
+  miss_run(PAGE_LINE + 2, -1, 2, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "descending: no room at the page start");
+  miss_run(PAGE_LINE + 64 + 58, 1, 3, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 3, "ascending: burst stops at the page end");
+  expect_value((uint64_t)issue_run(PAGE_LINE + 64 + 61, 1, 3, 1, 2), 0, "ascending: lines 61 to 63");
+}
+
+static void test_stream_window(void) {
+  uint64_t x = REGION_LINE + 100;
+  start_stream();
+  miss_run(x, 8, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "window: step W matches");
+  expect_value((uint64_t)issue_run(x + 17, 1, 4, 1, 2), 0, "window: burst after the head");
+  miss_run(x + 1000, 9, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "window: step W + 1 allocates every time");
+  write_cycle(0x034, 0x209);
+  miss_run(x + 2000, 9, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "window: step 9 matches a window of 9");
+  expect_value((uint64_t)issue_run(x + 2019, 1, 4, 1, 2), 0, "window: window 9 burst");
+
+  // Lowest-numbered of two matching trackers
+  start_stream();
+  miss_line(x, 1);
+  miss_line(x + 16, 1);
+  miss_line(x + 8, 1);
+  miss_line(x + 9, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "window: tracker 0 takes the access both match");
+  expect_value((uint64_t)issue_run(x + 10, 1, 4, 1, 2), 0, "window: tracker 0 burst");
+}
+
+static void test_stream_trackers(void) {
+  start_stream();
+  for (uint64_t i = 0; i < 32; i++) miss_line(PAGE_LINE + 64 * i + 10, 0);
+  miss_line(PAGE_LINE + 11, 0);
+  miss_line(PAGE_LINE + 64 * 32 + 10, 0);
+  miss_line(PAGE_LINE + 64 + 11, 0);
+  miss_line(PAGE_LINE + 64 + 12, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "trackers: replaced tracker 1 trains again");
+  miss_line(PAGE_LINE + 12, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "trackers: touched tracker 0 survived");
+  miss_line(PAGE_LINE + 64 * 31 + 11, 0);
+  miss_line(PAGE_LINE + 64 * 31 + 12, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 8, "trackers: newest tracker 31 survived");
+  miss_line(PAGE_LINE + 128 + 11, 0);
+  miss_line(PAGE_LINE + 128 + 12, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 8, "trackers: tracker 2 went to the second new stream");
+  miss_line(PAGE_LINE + 64 + 13, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 12, "trackers: second new stream confirms");
+  expect_value((uint64_t)issue_run(PAGE_LINE + 13, 1, 4, 1, 2), 0, "trackers: tracker 0 burst");
+  expect_value((uint64_t)issue_run(PAGE_LINE + 64 * 31 + 13, 1, 4, 1, 2), 0, "trackers: tracker 31 burst");
+  expect_value((uint64_t)issue_run(PAGE_LINE + 64 + 14, 1, 4, 1, 2), 0, "trackers: new stream burst");
+}
+
+static void test_stream_distance(void) {
+  uint64_t x = REGION_LINE + 300;
+  start_stream();
+  write_cycle(0x12C, 0x10840);
+  miss_run(x, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 8, "distance 64: degree 8");
+  miss_line(x + 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 16, "distance 64: second burst");
+  miss_line(x + 15, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 24, "distance 64: active span matches past the window");
+  miss_line(x + 40, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 24, "distance 64: beyond the head allocates");
+  miss_line(x + 16, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 32, "distance 64: head runs on");
+  expect_value((uint64_t)issue_run(x + 3, 1, 8, 1, 2), 0, "distance 64: first burst");
+  expect_value((uint64_t)issue_run(x + 11, 1, 24, 1, 3), 0, "distance 64: later bursts");
+
+  // Static row, distance 1 and degree 1
+  start_stream();
+  write_cycle(0x008, 0x123);
+  write_cycle(0x120, 0x10101);
+  miss_run(x, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 1, "distance 1: one line");
+  expect_value((uint64_t)issue_run(x + 3, 1, 1, 1, 2), 0, "distance 1: next line");
+  miss_line(x + 3, 1);
+  idle(2);
+  expect_value((uint64_t)issue_run(x + 4, 1, 1, 1, 3), 0, "distance 1: one line an access");
+  miss_line(x + 5, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 1, "distance 1: head follows a skipping demand");
+  expect_value((uint64_t)issue_run(x + 6, 1, 1, 1, 3), 0, "distance 1: line after the demand");
+}
+
+static void test_stream_interleaved(void) {
+  uint64_t a = REGION_LINE + 100;
+  uint64_t b = REGION_LINE + 1000;
+  for (int order = 0; order < 2; order++) {
+    start_stream();
+    for (uint64_t i = 0; i < 3; i++) {
+      miss_line(a + i, 1);
+      miss_line(b + i, 1);
+    }
+    idle(2);
+    expect_value((uint64_t)outstanding(), 8, "interleaved: two trackers in one region");
+    if (order == 0) {
+      expect_value((uint64_t)issue_run(a + 3, 1, 4, 1, 2), 0, "interleaved: first stream");
+      expect_value((uint64_t)issue_run(b + 3, 1, 4, 1, 2), 0, "interleaved: second stream");
+    } else {
+      expect(issue_from(b + 3, 1, 2) != 0, "interleaved: one engine issues in its own order");
+    }
+  }
+
+  // Demand passing the head
+  start_stream();
+  miss_run(a, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)issue_run(a + 3, 1, 4, 1, 2), 0, "passing: first burst");
+  miss_line(a + 9, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "passing: head moves to the demand");
+  expect_value((uint64_t)issue_run(a + 10, 1, 4, 1, 3), 0, "passing: burst after the demand");
+}
+
+static void test_stream_page_size(void) {
+  uint64_t x = REGION_LINE + 10;
+  start_stream();
+  miss_run(x, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)issue_run(x + 3, 1, 4, 1, 2), 0, "page size: 2 MiB burst");
+  miss_run(x + 4, 1, 2, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "page size: 4 KiB accesses leave the 2 MiB tracker");
+  miss_line(x + 7, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 4, "page size: 2 MiB tracker kept its last line");
+  expect_value((uint64_t)issue_run(x + 8, 1, 4, 1, 3), 0, "page size: burst from the demand");
+  miss_line(x + 6, 0);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 1, "page size: 4 KiB tracker of its own");
+  expect_value((uint64_t)issue_run(x + 7, 1, 1, 1, 2), 0, "page size: 4 KiB line not yet issued");
+
+  // Region mode 4 KiB makes a large page access a 4 KiB one
+  start_stream();
+  write_cycle(0x008, STREAM_ONLY & ~0x2u);
+  miss_run(PAGE_LINE + 60, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 1, "page size: 4 KiB region mode");
+}
+
+// Two misses a cycle fill the FIFO after seven cycles, and then every lane 1
+// access is dropped. Lane 1 carries a stream that is lost, lane 0 one that is not.
+static void test_stream_intake(void) {
+  uint64_t lost = REGION_LINE + 3000;
+  uint64_t kept = REGION_LINE + 6000;
+  start_stream();
+  for (uint64_t p = 0; p < 12; p++) {
+    uint64_t lane0 = p >= 9 ? kept + p - 9 : PAGE_LINE + 64 * p;
+    uint64_t lane1 = p >= 7 && p <= 9 ? lost + p - 7 : PAGE_LINE + 64 * p + 32;
+    apf_model_train(0, 0x8000, lane0 << 6, 1, 1);
+    apf_model_train(1, 0x8000, lane1 << 6, 2, 1);
+    end_cycle();
+  }
+  idle(12);
+  expect_read(0x250, 5, "intake: five lane 1 drops");
+  expect_read(0x210, 0, "intake: stride never drops");
+  expect_value((uint64_t)outstanding(), 4, "intake: only the lane 0 stream triggers");
+  expect_value((uint64_t)issue_run(kept + 3, 1, 4, 1, 2), 0, "intake: lane 0 stream burst");
+
+  for (uint64_t p = 0; p < 12; p++) {
+    apf_model_train(0, 0x8000, (PAGE_LINE + 0x10000 + 64 * p) << 6, 1, 1);
+    apf_model_train(1, 0x8000, (PAGE_LINE + 0x20000 + 64 * p) << 6, 0, 1);
+    end_cycle();
+  }
+  expect_read(0x250, 5, "intake: hits do not enter the FIFO");
+
+  for (uint64_t p = 0; p < 8; p++) {
+    apf_model_train(0, 0x8000, (PAGE_LINE + 0x30000 + 64 * p) << 6, 1, 1);
+    apf_model_train(1, 0x8000, (PAGE_LINE + 0x40000 + 64 * p) << 6, 1, 1);
+    end_cycle();
+  }
+  expect_read(0x250, 6, "intake: drops start again in the eighth cycle");
+}
+
+// A write in the cycle before the pop applies, one in the pop cycle does not
+static void test_stream_settings(void) {
+  uint64_t x = REGION_LINE + 700;
+  start_stream();
+  miss_run(x, 1, 3, 1);
+  write_cycle(0x12C, 0x10101);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 1, "settings: write before the pop applies");
+
+  start_stream();
+  miss_run(x, 1, 3, 1);
+  idle(2);
+  write_cycle(0x12C, 0x10101);
+  expect_value((uint64_t)outstanding(), 4, "settings: write in the pop cycle does not");
+
+  start_stream();
+  miss_run(x, 1, 2, 1);
+  write_cycle(0x008, 0x303);
+  miss_line(x + 2, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "settings: disabled stream does not train");
+}
+
+static void test_stream_with_stride(void) {
+  uint64_t a = REGION_LINE + 200;
+  start(1);
+  miss_run(a, 1, 3, 1);
+  expect_value((uint64_t)outstanding(), 4, "both engines: stride proposes first");
+  idle(1);
+  expect_value((uint64_t)outstanding(), 8, "both engines: stream proposes the same lines");
+  end_cycle();
+  expect(issue_from(a + 3, 1, 2) == 0, "both engines: line from the stream");
+  expect(issue_from(a + 4, 0, 1) == 0, "both engines: line from the stride");
+  expect(issue_from(a + 5, 1, 1) != 0, "both engines: source and conf of one proposer");
+  expect(issue_from(a + 6, 0, 1) == 0, "both engines: last shared line");
+  expect_value((uint64_t)outstanding(), 0, "both engines: each shared line issues once");
+  expect(issue_from(a + 3, 1, 2) != 0, "both engines: shared line not issued twice");
+
+  miss_line(a + 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 8, "both engines: second bursts");
+  expect(issue_from(a + 7, 1, 3) == 0, "both engines: second burst first line");
+  expect(issue_from(a + 9, 0, 2) != 0, "both engines: order of both sequences kept");
+  expect(issue_from(a + 8, 0, 2) == 0, "both engines: second line");
+  expect(issue_from(a + 10, 1, 3) == 0, "both engines: fourth line");
+  expect_value((uint64_t)outstanding(), 0, "both engines: drained");
+
+  // Free interleaving between the engines
+  uint64_t x = REGION_LINE + 3000;
+  uint64_t y = REGION_LINE + 6000;
+  start(1);
+  for (uint64_t i = 0; i < 3; i++) access_at(0x1000, (x + 2 * i) << 6, 1);
+  for (uint64_t i = 0; i < 3; i++) miss_with_pc(0x9000 + 0x100 * i, y + i, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 8, "interleaving: two engines, four lines each");
+  static const int order[] = {0, 1, 1, 0, 0, 1, 1, 0};
+  uint64_t next[2] = {x + 6, y + 3};
+  int errors = 0;
+  for (int i = 0; i < 8; i++) {
+    int source = order[i];
+    errors += issue_from(next[source], source, source + 1) != 0;
+    next[source] += source ? 1 : 2;
+  }
+  expect_value((uint64_t)errors, 0, "interleaving: free between engines");
+  expect_value((uint64_t)outstanding(), 0, "interleaving: drained");
+
+  // The stream's line already issued by the stride is dropped as recent
+  for (int exact = 1; exact >= 0; exact--) {
+    start(exact);
+    miss_run(a, 1, 3, 1);
+    expect(issue_from(a + 3, 0, 1) == 0, "recent: stride line before the stream proposes it");
+    expect_value((uint64_t)outstanding(), (uint64_t)(exact ? 6 : 0), "recent: stream skips the issued line");
+    end_cycle();
+    for (uint64_t i = 4; i <= 6; i++) expect(issue_from(a + i, 1, 2) == 0, "recent: stream lines");
+    for (uint64_t i = 3; i <= 6; i++) fill_cycle(a + i);
+    expect_value((uint64_t)outstanding(), 0, "recent: drained");
+    idle(100);
+    expect_read(0x010, 0, "recent: dropped line explained");
+  }
+}
+
+// Both engines at level 0 sample with their own counters
+static void run_epoch_both(int issues) {
+  for (int cycle = 0; cycle < 1024; cycle++) {
+    filler(0);
+    if (cycle < issues) apf_model_issue(0x3000000 + filler_index, 0, cycle & 1, 1);
+    end_cycle();
+  }
+}
+
+static void test_stream_sampling(void) {
+  start(1);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch_both(80);
+  run_epoch_both(80);
+  expect_value((uint64_t)apf_model_level(0), 0, "sampling: stride at level 0");
+  expect_value((uint64_t)apf_model_level(1), 0, "sampling: stream at level 0");
+  for (int i = 0; i < 16; i++) {
+    filler(0);
+    end_cycle();
+  }
+  int before = outstanding();
+  for (uint64_t t = 0; t < 9; t++) {
+    uint64_t pc = 0xC000 + 0x400 * t;
+    uint64_t page = 0x9000000 + 0x1000 * t;
+    access_at(pc, page, 0);
+    access_at(pc, page + 0x80, 0);
+    access_at(pc, page + 0x100, 0);
+    for (uint64_t i = 0; i < 3; i++) miss_with_pc(0xE000 + 0x400 * t + 0x40 * i, (0xA000000 >> 6) + 64 * t + i, 0);
+    idle(2);
+    char name[64];
+    snprintf(name, sizeof name, "sampling: both engines after trigger pair %d", (int)t + 1);
+    expect_value((uint64_t)(outstanding() - before), t == 8 ? 4 : 2, name);
+  }
+}
+
 // THROUGHPUT
 static void test_speed(void) {
   start(0);
@@ -642,6 +1117,19 @@ int main(void) {
   test_levels();
   test_generation();
   test_level0_sampling();
+  if (STREAM_BUILT) {
+    test_stream_ascending();
+    test_stream_descending();
+    test_stream_window();
+    test_stream_trackers();
+    test_stream_distance();
+    test_stream_interleaved();
+    test_stream_page_size();
+    test_stream_intake();
+    test_stream_settings();
+    test_stream_with_stride();
+    test_stream_sampling();
+  }
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
