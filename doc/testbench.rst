@@ -84,7 +84,7 @@ that merges into a prefetch's MSHR or hits a line still marked as prefetched).
      - ``queue_depth``
    * - Ready
      - always, random low cycles, or long stretches low
-     - ``ready_mode`` 0, 1, 2 and the stretch limits
+     - ``ready_mode`` 0, 1, 2 and the stretch limits, ``force_ready_low``
    * - Stale fill dones
      - sent after a block reset, or discarded
      - ``discard_stale``
@@ -115,9 +115,11 @@ holds at that cycle, so they cannot free an entry of a request still in the
 L2.
 
 The L2 keeps the statistics that the performance figures are taken from:
-demand accesses, hits and misses, first uses, late merges, prefetches taken,
-filled and dropped, and evicted unused. Coverage is (first uses + late merges)
-over the demand misses of a run with the block disabled, accuracy is
+demand accesses, hits, misses (of which secondary, a demand that joins a
+demand MSHR), first uses, late merges, prefetches taken, filled and dropped,
+and evicted unused. Coverage is (first uses + late merges)
+over the primary misses (misses less secondary ones) of a run with the block
+disabled, accuracy is
 (first uses + late merges) over prefetches taken, and timeliness is first uses
 over (first uses + late merges). None of them is read from the block's
 counters.
@@ -175,6 +177,67 @@ and queue age-out counters are zero and that the model holds no outstanding
 candidate. The model does not predict these counters or the timeout counter,
 so tests that depend on them check them against the L2 model's own numbers.
 
+First tests
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``smoke``
+     - ID and HWCFG, a unit-stride sweep on one PC in exact mode, issued
+       counter against the port
+   * - ``apb_errors``
+     - Reset value of every register, every ``PSLVERR`` rule, range ends,
+       reserved bits, ``PPROT`` and read ``PSTRB`` ignored
+   * - ``reset_mid_traffic``
+     - Reset between edges with prefetches in flight, a training access and an
+       APB setup in the first cycle after reset, stale fill dones sent or
+       discarded by seed
+   * - ``stall_long``
+     - Four sweeps against an issue port held low for 200 to 900 cycles at a
+       time
+   * - ``fill_done_spurious``
+     - Injected spurious and duplicate fill dones, spurious counter against
+       the L2 model's count, ``STATUS`` polled throughout
+   * - ``alt_sign``
+     - Strides that alternate sign never issue
+   * - ``latency6``
+     - Cycles from the confirming access to issue valid on lane 0, on lane 1
+       alone and on lane 1 behind lane 0 (printed, limit 6)
+   * - ``dr1_timeout``
+     - Slow prefetches time out, the same lines predicted again are not
+       issued, token count against the L2, sticky status and its clear,
+       timeout counter against the L2 model
+   * - ``desc_page_cross``
+     - Descending sweeps across 4 KiB page starts and a 2 MiB region start
+   * - ``dist_deg_write``
+     - Static and level rows rewritten during sweeps
+   * - ``region_switch``
+     - Region mode switched twice each way during large-page sweeps
+   * - ``epoch_wrap``
+     - Epochs of 1,024 ended on lane 0 with lane 1 valid, and epochs of 65,536
+   * - ``ranges``
+     - Distance 1 and 64, degree 1 and 8, cap 1, 2 and 48, with the lead of
+       each prefetch and the held count checked
+   * - ``stride_off``
+     - Engine and global enable cleared and set, table contents kept
+   * - ``static_adaptive``
+     - Static and adaptive rows in turn, checked through the lead
+   * - ``levels_0_4``
+     - Levels driven down to 0 by useless prefetches, up to 4 by late ones,
+       and down to the mesh ceiling of load 3
+   * - ``cap_48_to_1``
+     - Cap lowered from 48 to 1 with 40 or more in flight
+   * - ``trace_smoke``
+     - Two kernel traces through the core model, on 4 KiB and on 2 MiB pages
+   * - ``llc_sampling``
+     - Fill level of every LLC-only load against the sampling rule
+   * - ``flush_clear``
+     - Flush with nothing held by the L2 and counter clears during traffic,
+       in-flight count after each flush
+
 Writing a test
 --------------
 
@@ -230,3 +293,7 @@ to ``build/sim/logs/``. A run passes when the simulation prints ``TEST PASSED
 line saying whether every failure is listed in ``known_failing.txt``, and the
 closing line ``tests: N passed, M failed``. It exits non-zero for any failure
 not listed there, and it reports a listed test that passed.
+
+To debug one run, call the binary with the plusargs from the first line of its
+log and add ``+port_log``, which prints every training access, issue request,
+feedback event and APB transfer with its cycle.

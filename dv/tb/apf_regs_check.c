@@ -1,0 +1,36 @@
+#include <stdint.h>
+
+#include "apf_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// REGISTER HEADER VALUES
+// Listed in the order of regs_mirror_check() in apf_tb_pkg.sv, ended by all ones.
+static const uint32_t header_values[] = {
+    APF_REG_ID, APF_REG_HWCFG, APF_REG_CTRL, APF_REG_CMD, APF_REG_STATUS, APF_REG_LEVELS,
+    APF_REG_ISSUE, APF_REG_AGE, APF_REG_EPOCH, APF_REG_FBTHR, APF_REG_FBCTL, APF_REG_MESHCEIL,
+    APF_REG_STRIDE, APF_ID_VALUE, APF_ENGINES_BUILT, APF_CTRL_RESET, APF_ISSUE_RESET,
+    APF_AGE_RESET, APF_EPOCH_RESET, APF_FBTHR_RESET, APF_FBCTL_RESET, APF_MESHCEIL_RESET,
+    APF_STRIDE_RESET, APF_ROW_STATIC_RESET, APF_CNT_ISSUED(0), APF_CNT_QUEUE_REPLACE(0),
+    APF_CNT_DEMAND, APF_CNT_SPURIOUS, APF_CNT_TIMEOUT, APF_CNT_QUEUE_AGE_OUT, APF_CNT_EPOCH,
+    APF_REG_ENG_STATIC(1), APF_REG_ENG_LEVEL(0, 4), APF_ROW_LEVEL_RESET(0),
+    APF_ROW_LEVEL_RESET(3), (uint32_t)APF_ROW(64, 8, 1),
+    (uint32_t)(APF_PUT(APF_ISSUE_CAP, 48) | APF_PUT(APF_ISSUE_L2_FILL_THRESHOLD, 1) |
+               APF_PUT(APF_ISSUE_LLC_SAMPLE, 4)),
+    (uint32_t)(APF_PUT(APF_AGE_QUEUE_LIMIT, 32) | APF_PUT(APF_AGE_INFLIGHT_TIMEOUT, 256)),
+    APF_CMD_FLUSH, APF_CMD_CLEAR_COUNTERS, APF_CMD_CLEAR_TIMEOUT,
+    APF_STATUS_INFLIGHT_MASK << APF_STATUS_INFLIGHT_SHIFT,
+    APF_STATUS_TIMEOUT_MASK << APF_STATUS_TIMEOUT_SHIFT, APF_CNT_BURST_AGE_OUT(0),
+    APF_CNT_QUEUE_FULL_DROP(0), APF_CNT_BURST_DROP(0), 0xFFFFFFFFu};
+
+uint32_t apf_tb_header_value(int index) {
+  int entries = (int)(sizeof header_values / sizeof header_values[0]);
+  if (index < 0 || index >= entries) return 0;
+  return header_values[index];
+}
+
+#ifdef __cplusplus
+}
+#endif

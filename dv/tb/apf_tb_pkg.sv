@@ -1,0 +1,149 @@
+package apf_tb_pkg;
+
+  // REGISTER MAP
+  // Mirror of sw/apf_regs.h, compared with the header by apf_tb_regs_check() at time zero.
+  localparam int unsigned RegId = 'h000;
+  localparam int unsigned RegHwcfg = 'h004;
+  localparam int unsigned RegCtrl = 'h008;
+  localparam int unsigned RegCmd = 'h00C;
+  localparam int unsigned RegStatus = 'h010;
+  localparam int unsigned RegLevels = 'h014;
+  localparam int unsigned RegIssue = 'h018;
+  localparam int unsigned RegAge = 'h01C;
+  localparam int unsigned RegEpoch = 'h020;
+  localparam int unsigned RegFbthr = 'h024;
+  localparam int unsigned RegFbctl = 'h028;
+  localparam int unsigned RegMeshceil = 'h02C;
+  localparam int unsigned RegStride = 'h030;
+
+  localparam int unsigned IdValue = 'h41504601;
+  localparam int unsigned EnginesBuiltMask = 'h1;
+
+  localparam int unsigned CmdFlush = 'h1;
+  localparam int unsigned CmdClearCounters = 'h2;
+  localparam int unsigned CmdClearTimeout = 'h4;
+
+  localparam int unsigned StatusInflightMask = 'h3F;
+  localparam int unsigned StatusTimeoutBit = 9;
+
+  // reset values
+  localparam int unsigned CtrlReset = 'h00000113;
+  localparam int unsigned LevelsReset = 'h00000002;
+  localparam int unsigned IssueReset = 'h00004130;
+  localparam int unsigned AgeReset = 'h01000020;
+  localparam int unsigned EpochReset = 'h00001000;
+  localparam int unsigned FbthrReset = 'h1A2080C0;
+  localparam int unsigned FbctlReset = 'h04003020;
+  localparam int unsigned MeshceilReset = 'h00001244;
+  localparam int unsigned StrideReset = 'h00000001;
+  localparam int unsigned RowStaticReset = 'h00010410;
+
+  localparam int unsigned NumEngCounters = 9;
+  localparam int unsigned NumGlobalCounters = 7;
+
+  // engine counter offsets within the engine block
+  localparam int unsigned CntIssued = 'h00;
+  localparam int unsigned CntUseful = 'h04;
+  localparam int unsigned CntLate = 'h08;
+  localparam int unsigned CntUseless = 'h0C;
+  localparam int unsigned CntIntakeDrop = 'h10;
+  localparam int unsigned CntBurstDrop = 'h14;
+  localparam int unsigned CntBurstAgeOut = 'h18;
+  localparam int unsigned CntQueueFullDrop = 'h1C;
+  localparam int unsigned CntQueueReplace = 'h20;
+
+  // global counters
+  localparam int unsigned CntDemand = 'h300;
+  localparam int unsigned CntFiltered = 'h304;
+  localparam int unsigned CntPollutionHit = 'h308;
+  localparam int unsigned CntSpurious = 'h30C;
+  localparam int unsigned CntTimeout = 'h310;
+  localparam int unsigned CntQueueAgeOut = 'h314;
+  localparam int unsigned CntEpoch = 'h318;
+
+  function automatic int unsigned reg_eng_static(int unsigned engine);
+    return 'h100 + 'h20 * engine;
+  endfunction
+
+  function automatic int unsigned reg_eng_level(int unsigned engine, int unsigned level);
+    return 'h100 + 'h20 * engine + 'h4 + 'h4 * level;
+  endfunction
+
+  function automatic int unsigned cnt_eng(int unsigned engine, int unsigned offset);
+    return 'h200 + 'h40 * engine + offset;
+  endfunction
+
+  function automatic int unsigned row_reset(int unsigned level);
+    int unsigned degree[5] = '{1, 2, 4, 6, 8};
+    return row(4 << level, degree[level], 1);
+  endfunction
+
+  function automatic int unsigned row(int unsigned distance, int unsigned degree,
+                                      int unsigned l2_fill);
+    return (distance & 'h7F) | ((degree & 'hF) << 8) | ((l2_fill & 1) << 16);
+  endfunction
+
+  function automatic int unsigned issue_value(int unsigned cap, int unsigned l2_fill_threshold,
+                                              int unsigned llc_sample);
+    return (cap & 'h3F) | ((l2_fill_threshold & 3) << 8) | ((llc_sample & 7) << 12);
+  endfunction
+
+  function automatic int unsigned age_value(int unsigned queue_limit, int unsigned timeout);
+    return (queue_limit & 'hFFF) | ((timeout & 'hFFF) << 16);
+  endfunction
+
+  // HEADER CHECK
+  import "DPI-C" function int unsigned apf_tb_header_value(input int index);
+
+  function automatic string regs_mirror_check();
+    int unsigned mirror[$];
+    mirror = '{RegId, RegHwcfg, RegCtrl, RegCmd, RegStatus, RegLevels, RegIssue, RegAge,
+               RegEpoch, RegFbthr, RegFbctl, RegMeshceil, RegStride, IdValue,
+               EnginesBuiltMask, CtrlReset, IssueReset, AgeReset, EpochReset, FbthrReset,
+               FbctlReset, MeshceilReset, StrideReset, RowStaticReset,
+               cnt_eng(0, CntIssued), cnt_eng(0, CntQueueReplace), CntDemand, CntSpurious,
+               CntTimeout, CntQueueAgeOut, CntEpoch, reg_eng_static(1), reg_eng_level(0, 4),
+               row_reset(0), row_reset(3), row(64, 8, 1), issue_value(48, 1, 4),
+               age_value(32, 256), CmdFlush, CmdClearCounters, CmdClearTimeout,
+               StatusInflightMask, 1 << StatusTimeoutBit, cnt_eng(0, CntBurstAgeOut),
+               cnt_eng(0, CntQueueFullDrop), cnt_eng(0, CntBurstDrop)};
+    foreach (mirror[i]) begin
+      if (mirror[i] != apf_tb_header_value(i))
+        return $sformatf("register mirror entry %0d is 0x%0h, header has 0x%0h", i, mirror[i],
+                         apf_tb_header_value(i));
+    end
+    if (apf_tb_header_value(mirror.size()) != 32'hFFFF_FFFF)
+      return "register mirror and header check list differ in length";
+    return "";
+  endfunction
+
+  // STIMULUS RANDOMNESS
+  // A plain xorshift generator seeded from +seed keeps runs reproducible across simulator versions.
+  class apf_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state;
+    endfunction
+
+    // uniform in [low, high]
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % longint'(high - low + 1));
+    endfunction
+
+    function bit chance(int per_mille);
+      return int'(next() % 1000) < per_mille;
+    endfunction
+  endclass
+
+endpackage

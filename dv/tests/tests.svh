@@ -1,0 +1,73 @@
+`include "smoke.svh"
+`include "apb_errors.svh"
+`include "reset_mid_traffic.svh"
+`include "stall_long.svh"
+`include "fill_done_spurious.svh"
+`include "alt_sign.svh"
+`include "latency6.svh"
+`include "dr1_timeout.svh"
+`include "desc_page_cross.svh"
+`include "dist_deg_write.svh"
+`include "region_switch.svh"
+`include "epoch_wrap.svh"
+`include "ranges.svh"
+`include "stride_off.svh"
+`include "static_adaptive.svh"
+`include "levels_0_4.svh"
+`include "cap_48_to_1.svh"
+`include "trace_smoke.svh"
+`include "llc_sampling.svh"
+`include "flush_clear.svh"
+`include "perf_measure.svh"
+`include "perf_unit_stride.svh"
+`include "perf_const_stride.svh"
+`include "dr7_struct.svh"
+`include "perf_random.svh"
+`include "dr2_two_lanes.svh"
+`include "dr3_all_late.svh"
+`include "dr5_cap_drop.svh"
+`include "dr6_adaptive.svh"
+`include "dr11_pollution.svh"
+`include "rev1_level0_climb.svh"
+`include "rev2_llc_samples.svh"
+`include "rev4_reset_hold.svh"
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke": test_smoke();
+    "apb_errors": test_apb_errors();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "stall_long": test_stall_long();
+    "fill_done_spurious": test_fill_done_spurious();
+    "alt_sign": test_alt_sign();
+    "latency6": test_latency6();
+    "dr1_timeout": test_dr1_timeout();
+    "desc_page_cross": test_desc_page_cross();
+    "dist_deg_write": test_dist_deg_write();
+    "region_switch": test_region_switch();
+    "epoch_wrap": test_epoch_wrap();
+    "ranges": test_ranges();
+    "stride_off": test_stride_off();
+    "static_adaptive": test_static_adaptive();
+    "levels_0_4": test_levels_0_4();
+    "cap_48_to_1": test_cap_48_to_1();
+    "trace_smoke": test_trace_smoke();
+    "llc_sampling": test_llc_sampling();
+    "flush_clear": test_flush_clear();
+    "perf_unit_stride": test_perf_unit_stride();
+    "perf_const_stride": test_perf_const_stride();
+    "dr7_struct": test_dr7_struct();
+    "perf_random_lines": test_perf_random_lines();
+    "perf_random_runs": test_perf_random_runs();
+    "dr2_two_lanes": test_dr2_two_lanes();
+    "dr3_all_late": test_dr3_all_late();
+    "dr5_cap_drop": test_dr5_cap_drop();
+    "dr6_adaptive": test_dr6_adaptive();
+    "dr11_pollution": test_dr11_pollution();
+    "rev1_level0_climb": test_rev1_level0_climb();
+    "rev1_level0_lanes": test_rev1_level0_lanes();
+    "rev2_llc_samples": test_rev2_llc_samples();
+    "rev4_reset_hold": test_rev4_reset_hold();
+    default: test_fail($sformatf("unknown test %s", name));
+  endcase
+endtask
