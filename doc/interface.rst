@@ -550,7 +550,7 @@ Global registers
      - ``FBTHR``
      - RW
      - 7:0 accuracy high (192); 15:8 accuracy low (128); 23:16 lateness
-       (32); 31:24 pollution (26). In 1/256. Accuracy low must not exceed
+       (32); 31:24 pollution (64). In 1/256. Accuracy low must not exceed
        accuracy high.
    * - 0x028
      - ``FBCTL``

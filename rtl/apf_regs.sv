@@ -243,7 +243,7 @@ module apf_regs
       settings_q.accuracy_high <= FracW'(192);
       settings_q.accuracy_low <= FracW'(128);
       settings_q.lateness <= FracW'(32);
-      settings_q.pollution <= FracW'(26);
+      settings_q.pollution <= FracW'(64);
       settings_q.min_samples <= MinSamplesW'(32);
       settings_q.level0_shift <= SampleShiftW'(3);
       settings_q.poll_clear_interval <= PollClearW'(1024);

@@ -110,7 +110,7 @@ static int stream_conf(int j) { return j <= 6 ? 1 : j <= 10 ? 2 : 3; }
 static void test_reset_values(void) {
   static const uint32_t table[][2] = {
       {0x000, 0x41504601}, {0x004, HWCFG_EXPECTED}, {0x008, CTRL_EXPECTED}, {0x00C, 0x0}, {0x014, LEVELS_EXPECTED},
-      {0x018, 0x4130},     {0x01C, 0x01000020}, {0x020, 0x1000},     {0x024, 0x1A2080C0}, {0x028, 0x04003020},
+      {0x018, 0x4130},     {0x01C, 0x01000020}, {0x020, 0x1000},     {0x024, 0x402080C0}, {0x028, 0x04003020},
       {0x02C, 0x1244},     {0x030, 0x1},        {0x100, 0x10410},    {0x104, 0x10104},    {0x108, 0x10208},
       {0x10C, 0x10410},    {0x110, 0x10620},    {0x114, 0x10840},    {0x200, 0},          {0x204, 0},
       {0x208, 0},          {0x20C, 0},          {0x210, 0},          {0x300, 0},          {0x304, 0},
@@ -191,7 +191,7 @@ static void test_apb_errors(void) {
     expect_value((uint64_t)write_cycle(bad[i][0], bad[i][1]), 1, name);
   }
   expect_read(0x018, 0x4130, "ISSUE unchanged after bad writes");
-  expect_read(0x024, 0x1A2080C0, "FBTHR unchanged after bad writes");
+  expect_read(0x024, 0x402080C0, "FBTHR unchanged after bad writes");
   expect_read(0x100, 0x10410, "STATIC unchanged after bad writes");
 
   static const uint32_t good[][3] = {
@@ -591,7 +591,7 @@ static void test_levels(void) {
   expect_value((uint64_t)write_cycle(0x008, 0x113), 0, "adaptive mode");
   run_epoch(10, 0, 0, 0, 0);
   expect_value((uint64_t)apf_model_level(0), 1, "too few samples");
-  run_epoch(40, 25, 0, 10, 2);
+  run_epoch(40, 25, 0, 10, 3);
   expect_value((uint64_t)apf_model_level(0), 0, "polluting and not accurate steps down");
   run_epoch(40, 0, 0, 0, 0);
   expect_value((uint64_t)apf_model_level(0), 0, "level floor 0");

@@ -32,7 +32,7 @@ package apf_tb_pkg;
   localparam int unsigned IssueReset = 'h00004130;
   localparam int unsigned AgeReset = 'h01000020;
   localparam int unsigned EpochReset = 'h00001000;
-  localparam int unsigned FbthrReset = 'h1A2080C0;
+  localparam int unsigned FbthrReset = 'h402080C0;
   localparam int unsigned FbctlReset = 'h04003020;
   localparam int unsigned MeshceilReset = 'h00001244;
   localparam int unsigned StrideReset = 'h00000001;

@@ -31,8 +31,8 @@ task automatic test_dr11_pollution();
 
   // Unit stride over 8-byte elements, two accesses a cycle, with one miss to a line that is
   // never touched again after every 16 of them. Those misses test the pollution filter and
-  // find bits of unrelated victims by aliasing, so the epoch can look polluting although no
-  // evicted line comes back.
+  // find bits of unrelated victims by aliasing, although no evicted line comes back. The
+  // clear interval must keep that aliasing below the reset pollution threshold.
   for (int i = 0; i < Epochs * EpochLength; i++) begin
     if (i % 17 == 16) begin
       logic [23:0] scatter = 24'(i * 32'h9E37_79B1);
@@ -66,7 +66,10 @@ task automatic test_dr11_pollution();
     test_fail($sformatf("pollution hits %0d, model %0d", hits,
                         apf_model_counter(CntPollutionHit)));
   if (l2.prefetches_filled == 0) test_fail("no prefetch filled the L2");
-  if (polluting_epochs == 0) test_fail("no epoch reached the pollution threshold");
+  if (hits == 0) test_fail("no miss tested positive, so the filter was not exercised");
+  if (polluting_epochs != 0)
+    test_fail($sformatf("%0d epochs without real pollution reached the pollution threshold",
+                        polluting_epochs));
   foreach (levels[i]) begin
     if (levels[i] < previous)
       test_fail($sformatf("stride level fell from %0d to %0d after epoch %0d", previous, levels[i],
