@@ -197,7 +197,8 @@ First tests
        discarded by seed
    * - ``stall_long``
      - Four sweeps against an issue port held low for 200 to 900 cycles at a
-       time
+       time, then deep bursts against a queue age limit of one tick (burst
+       age-outs must occur)
    * - ``fill_done_spurious``
      - Injected spurious and duplicate fill dones, spurious counter against
        the L2 model's count, ``STATUS`` polled throughout

@@ -16,6 +16,7 @@ void apf_model_reset(void);
 // access phase that completes, the valid training lanes (lane 0 first), the
 // issue handshake, the feedback event, the mesh load.
 int apf_model_apb_write(uint32_t addr, uint32_t data, uint32_t strb);
+// Returns 0 with the data, 1 for PSLVERR, or 2 when the data cannot be predicted in this cycle.
 int apf_model_apb_read(uint32_t addr, uint32_t *data);
 void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page);
 int apf_model_issue(uint64_t line, int fill, int source, int conf);

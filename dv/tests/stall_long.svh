@@ -20,8 +20,24 @@ task automatic test_stall_long();
     read_status(value);
   end
 
+  wait_traffic_done();
+
+  // Deep bursts two a cycle against a queue age limit of one tick, so that bursts wait at
+  // the head of the burst FIFO longer than the limit.
+  reg_write(RegCtrl, CtrlReset & ~(1 << 8));
+  reg_write(reg_eng_static(0), row(64, 8, 1));
+  reg_write(RegAge, age_value(1, 256));
+  for (int stream = 0; stream < 4; stream++)
+    direct_sweep(pcs[stream] + 64'h10, 52'h0_1E00_0000 + PaW'(stream) * 52'h20_0000, 64, 300, 1,
+                 0);
+  while (core.direct.size() > 0) begin
+    wait_cycles(41);
+    read_status(value);
+  end
+
   reg_read(cnt_eng(0, CntBurstAgeOut), value);
   $display("burst age-outs %0d", value);
+  if (value == 0) test_fail("no burst aged out with a queue age limit of one tick");
   reg_read(CntQueueAgeOut, value);
   $display("queue age-outs %0d", value);
   reg_read(cnt_eng(0, CntQueueFullDrop), value);
