@@ -2,7 +2,7 @@
 # Applies every mutant of mutants.tsv to its own copy of the RTL and runs the test named for it.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waived=dv/mutants/waived.tsv
 work=build/mutants
 jobs=${MUTANT_JOBS:-4}
@@ -35,7 +35,29 @@ run_one() {
   sed "s#^rtl/#$dir/rtl/#" rtl/apf.f > "$dir/apf.f"
 
   # BUILD AND RUN
-  if [[ $test == unit-* ]]; then
+  if [[ $test == eqy ]]; then
+    # Equivalence of the mutated unit with the original, for mutants in unreachable logic
+    name=$(basename "$file" .sv)
+    {
+      echo "[gold]"
+      echo "read_slang $(sed "s#^#$PWD/#" rtl/apf.f | tr '\n' ' ') --top $name"
+      echo "prep -top $name"
+      echo "[gate]"
+      echo "read_slang $(sed "s#^#$PWD/#" "$dir/apf.f" | tr '\n' ' ') --top $name"
+      echo "prep -top $name"
+      echo "[strategy sat]"
+      echo "use sat"
+      echo "depth 5"
+    } > "$dir/check.eqy"
+    [[ $id == base-* ]] && { echo "$id survived"; return; }
+    if timeout 1800 eqy -j 2 -f "$dir/check.eqy" -d "$dir/eqy" > "$dir/run.log" 2>&1; then
+      echo "$id equivalent"
+    elif grep -q "failed to prove\|Failed to prove\|not equivalent" "$dir/run.log"; then
+      echo "$id survived"
+    else
+      echo "$id error"
+    fi
+  elif [[ $test == unit-* ]]; then
     name=${test#unit-}
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
         -f "$dir/apf.f" "dv/unit/apf_${name}_tb.sv" --top-module "apf_${name}_tb" \
@@ -94,7 +116,7 @@ survived=0
 failed=0
 while read -r id result; do
   case $result in
-    killed) ;;
+    killed | equivalent) ;;
     survived)
       if grep -q "^$id"$'\t' "$waived" 2>/dev/null; then
         echo "$id survived, waived: $(grep "^$id"$'\t' "$waived" | cut -f2)"
@@ -105,5 +127,6 @@ while read -r id result; do
     *) failed=$((failed + 1)) ;;
   esac
 done < "$work/results.txt"
-echo "mutants: $killed killed, $survived survived unwaived, $failed not run to a verdict"
+equivalent=$(grep -c ' equivalent$' "$work/results.txt" || true)
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived unwaived, $failed not run to a verdict"
 [[ $survived -eq 0 && $failed -eq 0 ]]
