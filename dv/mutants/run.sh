@@ -17,26 +17,26 @@ run_one() {
   cp -r rtl "$dir/rtl"
 
   # APPLY
-  if [[ $id != base-* ]]; then
-    # The drawn line is found by its text, nearest to where it was drawn
-    line=$(awk -v text="$old" -v drawn="$line" '
-      { sub(/^[[:space:]]+/, "") }
-      $0 == text { distance = (FNR > drawn) ? FNR - drawn : drawn - FNR
-                   if (best == "" || distance < best) { best = distance; found = FNR } }
-      END { print found }' "$file")
-    if [[ -z "$line" ]]; then
-      echo "$id gone"
-      return
-    fi
-    indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
-    awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$file" \
-      > "$dir/$file"
+  # The drawn line is found by its text, nearest to where it was drawn
+  line=$(awk -v text="$old" -v drawn="$line" '
+    { sub(/^[[:space:]]+/, "") }
+    $0 == text { distance = (FNR > drawn) ? FNR - drawn : drawn - FNR
+                 if (best == "" || distance < best) { best = distance; found = FNR } }
+    END { print found }' "$file")
+  if [[ -z "$line" ]]; then
+    echo "$id gone"
+    return
   fi
+  indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
+  awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$file" \
+    > "$dir/$file"
   sed "s#^rtl/#$dir/rtl/#" rtl/apf.f > "$dir/apf.f"
 
   # BUILD AND RUN
-  if [[ $test == eqy ]]; then
-    # Equivalence of the mutated unit with the original, for mutants in unreachable logic
+  if [[ $test == eqy* ]]; then
+    # Equivalence of the mutated unit with the original, for mutants in unreachable logic.
+    # eqy:NET leaves the mutated net out of the matching, so only registers and ports are compared
+    # through it.
     name=$(basename "$file" .sv)
     {
       echo "[gold]"
@@ -45,12 +45,16 @@ run_one() {
       echo "[gate]"
       echo "read_slang $(sed "s#^#$PWD/#" "$dir/apf.f" | tr '\n' ' ') --top $name"
       echo "prep -top $name"
+      if [[ $test == eqy:* ]]; then
+        echo "[match $name]"
+        echo "gold-nomatch ${test#eqy:}*"
+        echo "gate-nomatch ${test#eqy:}*"
+      fi
       echo "[strategy sat]"
       echo "use sat"
       echo "depth 5"
     } > "$dir/check.eqy"
-    [[ $id == base-* ]] && { echo "$id survived"; return; }
-    if timeout 1800 eqy -j 2 -f "$dir/check.eqy" -d "$dir/eqy" > "$dir/run.log" 2>&1; then
+    if timeout 1800 eqy -j 4 -f "$dir/check.eqy" -d "$dir/eqy" > "$dir/run.log" 2>&1; then
       echo "$id equivalent"
     elif grep -q "failed to prove\|Failed to prove\|not equivalent" "$dir/run.log"; then
       echo "$id survived"
@@ -97,11 +101,27 @@ export -f run_one
 export work
 
 # Every named test must pass on the unchanged design, or its kills mean nothing
-tail -n +2 "$table" | cut -f8 | sort -u | while read -r test; do
-  [[ -n "$test" ]] || { echo "a mutant has no test"; exit 1; }
-  printf '%s\0-\0-\0-\0-\0%s\0' "base-${test//[:\/]/_}" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/base.txt"
-if grep -v ' survived$' "$work/base.txt"; then
+base=$work/base
+mkdir -p "$base"
+make -s sim-build SIM_DIR="$base/sim" > "$base/build.log" 2>&1 || { echo "mutants: the testbench does not build"; exit 1; }
+base_fail=0
+for test in $(tail -n +2 "$table" | cut -f8 | sort -u); do
+  case $test in
+    eqy*) ;;
+    unit-*)
+      make -s "$test" BUILD="$base" > "$base/$test.log" 2>&1 || { echo "base $test fails"; base_fail=1; }
+      ;;
+    *)
+      name=${test%:*}
+      seed=1
+      [[ $test == *:* ]] && seed=${test#*:}
+      timeout 900 "$base/sim/obj/Vapf_tb_top" "+TEST=$name" "+seed=$seed" +verilator+rand+reset+2 \
+        "+verilator+seed+$seed" > "$base/$name.$seed.log" 2>&1 || true
+      grep -q "^TEST PASSED" "$base/$name.$seed.log" || { echo "base $test fails"; base_fail=1; }
+      ;;
+  esac
+done
+if [[ $base_fail -ne 0 ]]; then
   echo "mutants: a named test fails on the unchanged design"
   exit 1
 fi

@@ -1,4 +1,5 @@
 `include "smoke.svh"
+`include "reset_feedback.svh"
 `include "apb_errors.svh"
 `include "reset_mid_traffic.svh"
 `include "stall_long.svh"
@@ -35,6 +36,7 @@
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
+    "reset_feedback": test_reset_feedback();
     "apb_errors": test_apb_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
     "stall_long": test_stall_long();
