@@ -2,6 +2,7 @@
 SIM_DIR := $(BUILD)/sim
 SIM_BIN := $(SIM_DIR)/obj/Vapf_tb_top
 SIM_JOBS ?= $(JOBS)
+SIM_OPT ?= -O2
 SIM_RTL := $(if $(wildcard rtl/apf.f),-f rtl/apf.f,rtl/apf_pkg.sv \
   $(filter-out rtl/apf_pkg.sv rtl/apf_top.sv,$(wildcard rtl/apf_*.sv)) rtl/apf_top.sv)
 SIM_TB := dv/tb/apf_tb_pkg.sv dv/tb/apf_l2_model.sv dv/tb/apf_core_model.sv dv/tb/apf_tb_top.sv
@@ -20,7 +21,7 @@ sim-build:
 	ar rcs $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/c/*.o
 	$(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style -j $(SIM_JOBS) -Idv/tb -Idv/tests -Idv/model \
-	  -CFLAGS -O2 -LDFLAGS "$(abspath $(SIM_DIR)/libapf_dpi.a) -lz" $(SIM_RTL) $(SIM_TB) \
+	  -CFLAGS $(SIM_OPT) -LDFLAGS "$(abspath $(SIM_DIR)/libapf_dpi.a) -lz" $(SIM_RTL) $(SIM_TB) \
 	  --top-module apf_tb_top -Mdir $(SIM_DIR)/obj -o Vapf_tb_top \
 	  > $(SIM_DIR)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/build.log; exit 1; }
 

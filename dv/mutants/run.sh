@@ -81,7 +81,7 @@ run_one() {
     name=${test%:*}
     seed=1
     [[ $test == *:* ]] && seed=${test#*:}
-    if ! make -s sim-build SIM_DIR="$dir/sim" SIM_RTL="-f $dir/apf.f" SIM_JOBS=2 \
+    if ! make -s sim-build SIM_DIR="$dir/sim" SIM_RTL="-f $dir/apf.f" SIM_JOBS=2 SIM_OPT=-O1 \
         > "$dir/build.log" 2>&1; then
       echo "$id no-build"
       return
@@ -103,7 +103,7 @@ export work
 # Every named test must pass on the unchanged design, or its kills mean nothing
 base=$work/base
 mkdir -p "$base"
-make -s sim-build SIM_DIR="$base/sim" > "$base/build.log" 2>&1 || { echo "mutants: the testbench does not build"; exit 1; }
+make -s sim-build SIM_DIR="$base/sim" SIM_OPT=-O1 > "$base/build.log" 2>&1 || { echo "mutants: the testbench does not build"; exit 1; }
 base_fail=0
 for test in $(tail -n +2 "$table" | cut -f8 | sort -u); do
   case $test in
