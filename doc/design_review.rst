@@ -107,21 +107,24 @@ Findings
      - high
      - The PC hash and set read moved to cycle 1, the first target needs no
        multiply, the pick is registered in cycle 4.
-     - ``latency6``. The timing run (``make synth``) is not part of this
-       version.
+     - ``latency6``, ``make synth`` (the stride compare stage still misses
+       575 MHz, listed in the README's known issues)
    * - DR-11
      - A unit-stride sweep with a full L2 sets a victim bit on every fill,
        and a 65,536-access epoch makes 86% of misses test positive.
      - medium
      - The pollution filter is also cleared after every programmed number of
-       victim inserts (1,024 at reset).
+       victim inserts (1,024 at reset). The reset pollution threshold (64/256)
+       sits above the aliasing that a filter cleared at that interval still
+       shows (about 11% of misses).
      - ``dr11_pollution``
    * - DR-12
      - The stride table (about 14 kbit) written as an unreset array is
        inferred as a memory, which the flow refuses over 4,096 bits.
      - low
      - Flop tables are written as registers.
-     - ``make elab`` fails on any inferred memory
+     - ``make elab`` fails on any inferred memory, and ``make synth`` found
+       none at full size
    * - R-1
      - Mesh load takes the stride engine to level 0. The mesh then goes idle
        and a loop touches a new line every 100 cycles. Its prefetches are
