@@ -59,8 +59,8 @@ module apf_burst
   logic last;
   logic pop;
   logic advance;
-  logic [PaW-1:0] next_addr;
-  logic next_inside;
+  logic [Depth-1:0][PaW-1:0] next_addr;
+  logic [Depth-1:0] next_inside;
 
   assign head = slot_q[head_q];
   assign live = enable_i && !flush_i && (used_q != '0);
@@ -71,12 +71,17 @@ module apf_burst
   assign fire = cand_valid_o && cand_ready_i;
 
   // The next candidate and its region are computed ahead, so a burst leaves the FIFO together with
-  // its last candidate and the next burst follows without a bubble.
-  assign next_addr = head.burst.addr + PaW'(head.burst.step);
-  assign next_inside = same_region(
-      line_of(next_addr), head.burst.trigger_line, head.burst.region_2m
-  );
-  assign last = (head.burst.count <= DegW'(1)) || !next_inside;
+  // its last candidate and the next burst follows without a bubble. Every slot adds its own step,
+  // so the head select follows the add instead of feeding it.
+  always_comb begin : p_next
+    for (int s = 0; s < Depth; s++) begin
+      next_addr[s] = slot_q[s].burst.addr + PaW'(slot_q[s].burst.step);
+      next_inside[s] = same_region(line_of(next_addr[s]), slot_q[s].burst.trigger_line,
+                                   slot_q[s].burst.region_2m);
+    end
+  end
+
+  assign last = (head.burst.count <= DegW'(1)) || !next_inside[head_q];
 
   assign pop = live && (expired || !head.fits || (fire && last));
   assign advance = fire && !last;
@@ -148,10 +153,12 @@ module apf_burst
     for (int s = 0; s < Depth; s++) begin
       if (tick_i && (slot_q[s].age != '1)) slot_q[s].age <= slot_q[s].age + 1'b1;
     end
-    if (advance) begin
-      slot_q[head_q].burst.addr  <= next_addr;
-      slot_q[head_q].burst.count <= head.burst.count - 1'b1;
-      slot_q[head_q].fits        <= next_inside;
+    for (int s = 0; s < Depth; s++) begin
+      if (advance && (head_q == PtrW'(s))) begin
+        slot_q[s].burst.addr  <= next_addr[s];
+        slot_q[s].burst.count <= slot_q[s].burst.count - 1'b1;
+        slot_q[s].fits        <= next_inside[s];
+      end
     end
     for (int k = 0; k < NumWrites; k++) begin
       if (write[k]) begin

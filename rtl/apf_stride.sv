@@ -41,6 +41,7 @@ module apf_stride
   localparam int unsigned Region2mBit = 21;
   localparam logic signed [StrideW-1:0] LineStep = StrideW'(1 << LineOffW);
   localparam int unsigned NumWrites = NumLanes + 1;  // late lane-1 burst, lane 0, lane 1
+  localparam int unsigned NumOutcomes = 4;
 
   // TYPES
   typedef struct packed {
@@ -66,10 +67,19 @@ module apf_stride
   } outcome_e;
 
   typedef struct packed {
+    logic [ConfW-1:0]  conf;
+    logic [AheadW-1:0] ahead;      // after the burst
+    logic              use_reach;
+    logic [DegW-1:0]   count;      // after level-0 sampling
+    logic sample;                  // the burst steps the sampling counter
+  } advance_t;
+
+  typedef struct packed {
     outcome_e        outcome;
-    entry_t          entry;      // ahead before the burst is added
+    entry_t          entry;      // as written back
     logic            use_reach;  // first candidate at A + reach, else at A + step
-    logic [DegW-1:0] count;      // burst size before level-0 sampling
+    logic [DegW-1:0] count;
+    logic            sample;
   } plan_t;
 
   // First address of a lane-1 burst
@@ -198,33 +208,73 @@ module apf_stride
     return lowest(~valid);
   endfunction
 
-  function automatic plan_t plan(input logic hit, input entry_t prior, input judge_t judged,
+  // The ahead after the burst is formed beside the burst count instead of after it, and the late
+  // skip input only chooses between finished results.
+  function automatic advance_t advance(
+      input logic [ConfW-1:0] conf, input logic [AheadW-1:0] prior, input logic clear,
+      input logic sampled, input logic skip, input logic [ConfW-1:0] threshold,
+      input logic [DistW-1:0] distance, input logic [DegW-1:0] degree);
+    advance_t result;
+    logic [AheadW-1:0] ahead;
+    logic [AheadW-1:0] room;
+    logic [AheadW-1:0] full;
+    logic [DegW-1:0] count;
+    logic ready;
+    ahead = (clear || (prior == '0)) ? '0 : prior - 1'b1;
+    room = distance - ahead;
+    result.conf = (conf == '1) ? conf : conf + 1'b1;
+    result.use_reach = !clear && (prior != '0);
+    ready = result.conf >= threshold;
+    count = ready ? burst_count(ahead, distance, degree) : '0;
+    if (ahead >= distance) full = ahead;
+    else if (room > AheadW'(degree)) full = ahead + AheadW'(degree);
+    else full = distance;
+    result.sample = sampled && ready && (ahead < distance) && (degree != '0);
+    if (result.sample && skip) begin
+      result.count = '0;
+      result.ahead = ahead;
+    end else begin
+      result.count = count;
+      result.ahead = ready ? full : ahead;
+    end
+    return result;
+  endfunction
+
+  function automatic outcome_e outcome_of(input logic hit, input logic same_line,
+                                          input logic match);
+    if (!hit) return OutAlloc;
+    if (same_line) return OutSame;
+    if (match) return OutMatch;
+    return OutMismatch;
+  endfunction
+
+  function automatic plan_t plan(input outcome_e outcome, input entry_t prior,
+                                 input logic signed [StrideW-1:0] stride,
                                  input logic [TagW-1:0] tag, input logic [StrideLastW-1:0] addr,
-                                 input logic [ConfW-1:0] threshold,
-                                 input logic [DistW-1:0] distance, input logic [DegW-1:0] degree);
+                                 input advance_t advanced);
     plan_t result;
-    result.outcome = OutSame;
+    result.outcome = outcome;
     result.entry = prior;
     result.use_reach = 1'b0;
     result.count = '0;
-    if (!hit) begin
-      result.outcome = OutAlloc;
-      result.entry   = '{tag: tag, last: addr, stride: '0, conf: '0, ahead: '0};
-    end else if (judged.same_line) begin
-      result.outcome = OutSame;
-    end else if (judged.match) begin
-      result.outcome = OutMatch;
-      result.entry.last = addr;
-      result.entry.conf = (prior.conf == '1) ? prior.conf : prior.conf + 1'b1;
-      result.entry.ahead = (judged.clear || (prior.ahead == '0)) ? '0 : prior.ahead - 1'b1;
-      result.use_reach = !judged.clear && (prior.ahead != '0);
-      if (result.entry.conf >= threshold) begin
-        result.count = burst_count(result.entry.ahead, distance, degree);
+    result.sample = 1'b0;
+    case (outcome)
+      OutAlloc: begin
+        result.entry = '{tag: tag, last: addr, stride: '0, conf: '0, ahead: '0};
       end
-    end else begin
-      result.outcome = OutMismatch;
-      result.entry   = '{tag: prior.tag, last: addr, stride: judged.stride, conf: '0, ahead: '0};
-    end
+      OutMatch: begin
+        result.entry.last = addr;
+        result.entry.conf = advanced.conf;
+        result.entry.ahead = advanced.ahead;
+        result.use_reach = advanced.use_reach;
+        result.count = advanced.count;
+        result.sample = advanced.sample;
+      end
+      OutMismatch: begin
+        result.entry = '{tag: prior.tag, last: addr, stride: stride, conf: '0, ahead: '0};
+      end
+      default: ;
+    endcase
     return result;
   endfunction
 
@@ -348,6 +398,8 @@ module apf_stride
   // Every way is judged in parallel with the tag compare, so only a way select follows it.
   logic   [NumLanes-1:0][Ways-1:0] tag_hit;
   judge_t [NumLanes-1:0][Ways-1:0] way_judge;
+  judge_t [Ways-1:0]               lane1_judge;  // lane 1 after a lane-0 mismatch on way w
+  logic                            clear_pair;
 
   always_comb begin : p_compare
     for (int l = 0; l < NumLanes; l++) begin
@@ -365,6 +417,15 @@ module apf_stride
         );
       end
     end
+
+    // A lane-0 mismatch hands lane 1 a stride that is itself a subtract, so lane 1 is judged
+    // against every way before the way select.
+    clear_pair = left_region(addr_low[1][StrideLastW-1:Region4kBit],
+                             addr_low[0][StrideLastW-1:Region4kBit], region_2m[1]);
+    for (int w = 0; w < Ways; w++) begin
+      lane1_judge[w] = judge(pair_q.addr_diff[StrideLastW-1:0], pair_q.line_step, clear_pair,
+                             way_judge[0][w].stride);
+    end
   end
 
   // STAGE 2: LANES
@@ -374,10 +435,10 @@ module apf_stride
   logic [SampleW-1:0] sample_next;
   logic [NumLanes-1:0][WayW-1:0] hit_way;
   plan_t [NumLanes-1:0] planned;
+  plan_t [NumOutcomes-1:0] option1;
   logic [NumLanes-1:0][DegW-1:0] count;
   logic same_entry;
   logic same_set;
-  logic follow;
   logic exact;
   first_e first_lane1;
 
@@ -389,6 +450,10 @@ module apf_stride
     logic [Ways-1:0] valid1;
     logic [Ways-1:0] hit_vec1;
     logic [Ways-1:1] plru1;
+    entry_t prior0;
+    judge_t judged0;
+    advance_t advanced0;
+    logic skip1;
     entry_t prior1;
     judge_t judged1;
     logic signed [StrideW-1:0] step_lane0;
@@ -398,34 +463,36 @@ module apf_stride
     hit_way[0] = lowest(tag_hit[0]);
     write_set[0] = read_q[0].set;
     write_way[0] = hit0 ? hit_way[0] : alloc_way(read_q[0].valid, read_q[0].plru);
-    planned[0] = plan(
-      hit0,
-      read_q[0].entry[hit_way[0]],
-      way_judge[0][hit_way[0]],
-      read_q[0].tag,
-      addr_low[0],
+    prior0 = read_q[0].entry[hit_way[0]];
+    judged0 = way_judge[0][hit_way[0]];
+    advanced0 = advance(
+      prior0.conf,
+      prior0.ahead,
+      judged0.clear,
+      taken[0] && sampled[0],
+      sample_q != '0,
       threshold,
       row[0].distance,
       row[0].degree
     );
+    planned[0] = plan(
+      outcome_of(hit0, judged0.same_line, judged0.match),
+      prior0,
+      judged0.stride,
+      read_q[0].tag,
+      addr_low[0],
+      advanced0
+    );
 
     count[0] = planned[0].count;
-    sample_lane0 = sample_q;
-    if (taken[0] && sampled[0] && (planned[0].count != '0)) begin
-      if (sample_q != '0) count[0] = '0;
-      sample_lane0 = (sample_q + 1'b1) & sample_mask;
-    end
-
+    sample_lane0 = planned[0].sample ? ((sample_q + 1'b1) & sample_mask) : sample_q;
+    skip1 = sample_lane0 != '0;
     write_entry[0] = planned[0].entry;
-    write_entry[0].ahead = planned[0].entry.ahead + AheadW'(count[0]);
     write_plru[0] = plru_touch(read_q[0].plru, write_way[0]);
 
-    // Lane 1 sees the set as lane 0 left it. On lane 0's entry it is judged against lane 0's new
-    // state with the address differences from stage 1, so no subtract follows lane 0's result.
+    // Lane 1 way
     same_entry = taken[0] && pair_q.same_hash;
     same_set = taken[0] && pair_q.same_set;
-    follow = same_entry && (planned[0].outcome != OutSame);
-
     valid1 = read_q[1].valid;
     hit_vec1 = tag_hit[1];
     plru1 = read_q[1].plru;
@@ -438,49 +505,63 @@ module apf_stride
     hit_way[1] = lowest(hit_vec1);
     write_set[1] = read_q[1].set;
     write_way[1] = hit1 ? hit_way[1] : alloc_way(valid1, plru1);
+    write_plru[1] = plru_touch(plru1, write_way[1]);
 
-    if (follow) begin
-      prior1 = write_entry[0];
-      judged1 = judge(
-        pair_q.addr_diff[StrideLastW-1:0],
-        pair_q.line_step,
-        left_region(
-          addr_low[1][StrideLastW-1:Region4kBit],
-          addr_low[0][StrideLastW-1:Region4kBit],
-          region_2m[1]
+    // Lane 1 is planned for every outcome of lane 0 at once, and the late outcome picks one. On
+    // lane 0's entry it starts from the entry as lane 0 would write it and uses the address
+    // differences from stage 1. The own read stands in for OutSame, which leaves the entry as read.
+    for (int o = 0; o < NumOutcomes; o++) begin
+      logic hit;
+      if (outcome_e'(o) == OutSame) begin
+        hit = hit1;
+        prior1 = read_q[1].entry[hit_way[1]];
+        judged1 = way_judge[1][hit_way[1]];
+      end else begin
+        hit = 1'b1;
+        prior1 = plan(outcome_e'(o), prior0, judged0.stride, read_q[0].tag, addr_low[0],
+                      advanced0).entry;
+        judged1 =
+            judge(pair_q.addr_diff[StrideLastW-1:0], pair_q.line_step, clear_pair, prior1.stride);
+        if (outcome_e'(o) == OutMismatch) judged1 = lane1_judge[hit_way[0]];
+      end
+      option1[o] = plan(
+        outcome_of(
+          hit, judged1.same_line, judged1.match
         ),
-        write_entry[0].stride
+        prior1,
+        judged1.stride,
+        read_q[1].tag,
+        addr_low[1],
+        advance(
+          prior1.conf,
+          prior1.ahead,
+          judged1.clear,
+          taken[1] && sampled[1],
+          skip1,
+          threshold,
+          row[1].distance,
+          row[1].degree)
       );
-    end else begin
-      prior1  = read_q[1].entry[hit_way[1]];
-      judged1 = way_judge[1][hit_way[1]];
     end
-    planned[1] = plan(hit1, prior1, judged1, read_q[1].tag, addr_low[1], threshold, row[1].distance,
-                      row[1].degree);
+    planned[1] = same_entry ? option1[planned[0].outcome] : option1[OutSame];
 
     count[1] = planned[1].count;
-    sample_next = sample_lane0;
-    if (taken[1] && sampled[1] && (planned[1].count != '0)) begin
-      if (sample_lane0 != '0) count[1] = '0;
-      sample_next = (sample_lane0 + 1'b1) & sample_mask;
-    end
-
+    sample_next = planned[1].sample ? ((sample_lane0 + 1'b1) & sample_mask) : sample_lane0;
     write_entry[1] = planned[1].entry;
-    write_entry[1].ahead = planned[1].entry.ahead + AheadW'(count[1]);
-    write_plru[1] = plru_touch(plru1, write_way[1]);
 
     // A lane-1 burst that continues lane 0's entry needs lane 0's reach, which is a product of
     // stage 3. When lane 0 issued nothing and lane 1 is exactly one step on, its first candidate
     // is lane 0's first address. Otherwise lane 0's burst is ahead of it in the FIFO and its
-    // first address is added one cycle later.
-    step_lane0 = step_of(write_entry[0].stride);
+    // first address is added one cycle later. Lane 1 can only use the reach after a lane-0 match,
+    // which keeps the stride as read, so the step is taken from the read entry.
+    step_lane0 = step_of(prior0.stride);
     if ((step_lane0 == LineStep) || (step_lane0 == -LineStep)) begin
       exact = step_lane0[StrideW-1] ? pair_q.line_down : pair_q.line_up;
     end else begin
       exact = pair_q.addr_diff == PaW'(step_lane0);
     end
     first_lane1 = FirstOwn;
-    if (follow && planned[1].use_reach) begin
+    if (same_entry && (planned[0].outcome != OutSame) && planned[1].use_reach) begin
       first_lane1 = ((count[0] == '0) && exact) ? FirstLane0 : FirstLate;
     end
   end
@@ -654,6 +735,10 @@ module apf_stride
   a_lane1_same_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    same_entry && taken[1] |-> write_way[1] == write_way[0]);
+
+  a_reach_after_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   first_lane1 != FirstOwn |-> planned[0].outcome == OutMatch);
 
   a_lane0_reach :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
