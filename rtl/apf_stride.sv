@@ -79,7 +79,7 @@ module apf_stride
     entry_t          entry;      // as written back
     logic            use_reach;  // first candidate at A + reach, else at A + step
     logic [DegW-1:0] count;
-    logic            sample;
+    logic sample;
   } plan_t;
 
   // First address of a lane-1 burst
@@ -248,10 +248,9 @@ module apf_stride
     return OutMismatch;
   endfunction
 
-  function automatic plan_t plan(input outcome_e outcome, input entry_t prior,
-                                 input logic signed [StrideW-1:0] stride,
-                                 input logic [TagW-1:0] tag, input logic [StrideLastW-1:0] addr,
-                                 input advance_t advanced);
+  function automatic plan_t plan(
+      input outcome_e outcome, input entry_t prior, input logic signed [StrideW-1:0] stride,
+      input logic [TagW-1:0] tag, input logic [StrideLastW-1:0] addr, input advance_t advanced);
     plan_t result;
     result.outcome = outcome;
     result.entry = prior;
@@ -380,7 +379,7 @@ module apf_stride
   // A disable empties the burst FIFO at once, not with the access pipeline
   logic fifo_enable;
   assign fifo_enable = settings_i.engine[EngStride].enable;
-  assign threshold = threshold_q;
+  assign threshold   = threshold_q;
 
   always_comb begin : p_settings
     for (int l = 0; l < NumLanes; l++) begin
@@ -398,7 +397,7 @@ module apf_stride
   // Every way is judged in parallel with the tag compare, so only a way select follows it.
   logic   [NumLanes-1:0][Ways-1:0] tag_hit;
   judge_t [NumLanes-1:0][Ways-1:0] way_judge;
-  judge_t [Ways-1:0]               lane1_judge;  // lane 1 after a lane-0 mismatch on way w
+  judge_t [    Ways-1:0]           lane1_judge;  // lane 1 after a lane-0 mismatch on way w
   logic                            clear_pair;
 
   always_comb begin : p_compare
@@ -476,7 +475,9 @@ module apf_stride
       row[0].degree
     );
     planned[0] = plan(
-      outcome_of(hit0, judged0.same_line, judged0.match),
+      outcome_of(
+        hit0, judged0.same_line, judged0.match
+      ),
       prior0,
       judged0.stride,
       read_q[0].tag,
