@@ -23,7 +23,7 @@ package apf_pkg;
   localparam int unsigned DegW = 4;  // degree 1..8
   localparam int unsigned MaxDistance = 64;
   localparam int unsigned MaxDegree = 8;
-  localparam logic [NumEngines-1:0] EnginesBuilt = 4'b0001;  // stride only
+  localparam logic [NumEngines-1:0] EnginesBuilt = 4'b0011;  // stride and stream
 
   // ISSUE SIDE
   localparam int unsigned MaxInflight = 48;

@@ -76,9 +76,11 @@ module apf_top
       .events_o      (train_events)
   );
 
-  // The stream, spatial and correlation engines are not in this block yet, so
-  // their intake FIFOs are never pushed and never popped.
-  assign intake_ready = '0;
+  // The spatial and correlation engines are not in this block yet, so their
+  // intake FIFOs are never pushed and never popped.
+  assign intake_ready[EngStride]  = 1'b0;
+  assign intake_ready[EngSpatial] = 1'b0;
+  assign intake_ready[EngCorr]    = 1'b0;
 
   // STRIDE ENGINE
   logic [NumEngines-1:0] cand_valid;
@@ -104,8 +106,27 @@ module apf_top
       .events_o    (burst_events[EngStride])
   );
 
+  // STREAM ENGINE
+  apf_stream #(
+      .Cfg(Cfg)
+  ) u_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .intake_valid_i(intake_valid[EngStream]),
+      .intake_i      (intake[EngStream]),
+      .intake_ready_o(intake_ready[EngStream]),
+      .settings_i    (settings),
+      .cmd_i         (cmd),
+      .level_i       (level),
+      .tick_i        (tick),
+      .cand_valid_o  (cand_valid[EngStream]),
+      .cand_o        (cand[EngStream]),
+      .cand_ready_i  (cand_ready[EngStream]),
+      .events_o      (burst_events[EngStream])
+  );
+
   // ABSENT ENGINES
-  for (genvar e = 1; e < NumEngines; e++) begin : g_absent
+  for (genvar e = int'(EngSpatial); e < NumEngines; e++) begin : g_absent
     assign cand_valid[e]   = 1'b0;
     assign cand[e]         = '0;
     assign burst_events[e] = '0;

@@ -17,7 +17,7 @@ package apf_tb_pkg;
   localparam int unsigned RegStride = 'h030;
 
   localparam int unsigned IdValue = 'h41504601;
-  localparam int unsigned EnginesBuiltMask = 'h1;
+  localparam int unsigned EnginesBuiltMask = 'h3;
 
   localparam int unsigned CmdFlush = 'h1;
   localparam int unsigned CmdClearCounters = 'h2;
@@ -27,8 +27,8 @@ package apf_tb_pkg;
   localparam int unsigned StatusTimeoutBit = 9;
 
   // reset values
-  localparam int unsigned CtrlReset = 'h00000113;
-  localparam int unsigned LevelsReset = 'h00000002;
+  localparam int unsigned CtrlReset = 'h00000333;
+  localparam int unsigned LevelsReset = 'h00000022;
   localparam int unsigned IssueReset = 'h00004130;
   localparam int unsigned AgeReset = 'h01000020;
   localparam int unsigned EpochReset = 'h00001000;

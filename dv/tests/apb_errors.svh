@@ -65,7 +65,8 @@ task automatic test_apb_errors();
   expect_read(RegIssue, IssueReset, 0);
 
   // ABSENT ENGINES
-  for (int engine = 1; engine < NumEngines; engine++) begin
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    if ((EnginesBuiltMask >> engine) & 1) continue;
     expect_read(reg_eng_static(engine), 0, 1);
     expect_write(reg_eng_static(engine), row(8, 2, 1), 1);
     expect_read(reg_eng_level(engine, 4), 0, 1);
