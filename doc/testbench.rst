@@ -239,6 +239,52 @@ First tests
      - Flush with nothing held by the L2 and counter clears during traffic,
        in-flight count after each flush
 
+Stream engine tests
+-------------------
+
+The stream tests switch the stride engine off, so that every request comes from the stream
+engine, and most run in exact mode. Where a test needs many requests in flight it shortens the
+memory latency to 30 cycles, because exact mode holds only while the L2's prefetch MSHRs never
+stall the port. ``stream_common.svh`` holds their monitor (first issue and first demand of every
+line) and helpers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``stream_basic``
+     - Ascending and descending streams with L2 hits inside the window, every line after the
+       confirmation issued and none beyond the distance
+   * - ``stream_intake_drop``
+     - Bursts of misses on both lanes and on lane 1 alone, intake drops against the model
+   * - ``stream_desc_region``
+     - Descending streams across a 4 KiB and a 2 MiB region start, nothing below the start
+       before a new tracker confirms
+   * - ``stream_window``
+     - Steps of the window and one line more, for windows of 8, 1, 64 and 63
+   * - ``stream_trackers``
+     - 32 live trackers, replacement of the least recently used one
+   * - ``stream_ranges``
+     - Lead with distance 64 and degree 8 and with distance 1 and degree 1, confirmations 1
+       and 3
+   * - ``stream_dist_deg_write``
+     - Static and level rows rewritten while three streams run
+   * - ``stream_region_switch``
+     - Region mode switched from 4 KiB to 2 MiB with live trackers
+   * - ``stream_off``
+     - Engine disabled with four bursts waiting, nothing counted, discarded lines never
+       proposed again
+   * - ``stream_static_adaptive``
+     - Static and adaptive epochs, both fields of ``LEVELS`` against the model after every
+       epoch
+   * - ``dr4_two_streams``
+     - A copy loop with two streams in one 2 MiB region, coverage of each
+   * - ``dr4_scattered_hits``
+     - A stream over runs of L2 hits, coverage of the lines after each run
+   * - ``rev3_region_size``
+     - Small-page accesses next to a live 2 MiB tracker stay within their page
+
 Writing a test
 --------------
 
@@ -297,4 +343,4 @@ not listed there, and it reports a listed test that passed.
 
 To debug one run, call the binary with the plusargs from the first line of its
 log and add ``+port_log``, which prints every training access, issue request,
-feedback event and APB transfer with its cycle.
+feedback event, APB transfer, mesh load change and reset with its cycle.

@@ -76,6 +76,10 @@ package apf_l2_pkg;
     longint injected_spurious;
     longint injected_duplicates;
     int     max_held;
+    longint source_taken[NumEngines];  // per engine, L2 and LLC fills
+    longint source_taken_l2[NumEngines];
+    longint source_first_uses[NumEngines];
+    longint source_late_merges[NumEngines];
 
     // TAG ARRAY
     line_t  tag_line[Sets*Ways];
@@ -242,6 +246,7 @@ package apf_l2_pkg;
           kind = AccPfHit;
           tag_mark[slot] = 0;
           first_uses++;
+          source_first_uses[tag_source[slot]]++;
           usage_event(FbFirstUse, line, tag_source[slot], tag_request[slot]);
         end else begin
           demand_hits++;
@@ -259,6 +264,7 @@ package apf_l2_pkg;
           if (!entry.merged) begin
             entry.merged = 1;
             late_merges++;
+            source_late_merges[entry.request.source]++;
             usage_event(FbLateMerge, line, entry.request.source, entry.request.id);
           end
         end else begin
@@ -310,6 +316,8 @@ package apf_l2_pkg;
         item.generation = generation;
         queue.push_back(item);
         prefetches_accepted++;
+        source_taken[request.source]++;
+        if (request.fill == FillL2) source_taken_l2[request.source]++;
         if (is_slow(request.line)) slow_accepted++;
         if (!held.exists(request.line)) held[request.line] = 0;
         held[request.line]++;

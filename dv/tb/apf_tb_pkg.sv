@@ -15,6 +15,7 @@ package apf_tb_pkg;
   localparam int unsigned RegFbctl = 'h028;
   localparam int unsigned RegMeshceil = 'h02C;
   localparam int unsigned RegStride = 'h030;
+  localparam int unsigned RegStream = 'h034;
 
   localparam int unsigned IdValue = 'h41504601;
   localparam int unsigned EnginesBuiltMask = 'h3;
@@ -36,6 +37,7 @@ package apf_tb_pkg;
   localparam int unsigned FbctlReset = 'h04003020;
   localparam int unsigned MeshceilReset = 'h00001244;
   localparam int unsigned StrideReset = 'h00000001;
+  localparam int unsigned StreamReset = 'h00000208;
   localparam int unsigned RowStaticReset = 'h00010410;
 
   localparam int unsigned NumEngCounters = 9;
@@ -60,6 +62,23 @@ package apf_tb_pkg;
   localparam int unsigned CntTimeout = 'h310;
   localparam int unsigned CntQueueAgeOut = 'h314;
   localparam int unsigned CntEpoch = 'h318;
+
+  function automatic bit engine_built(int unsigned engine);
+    return ((EnginesBuiltMask >> engine) & 1) != 0;
+  endfunction
+
+  // CTRL bits of one engine
+  function automatic int unsigned ctrl_enable(int unsigned engine);
+    return 1 << (4 + engine);
+  endfunction
+
+  function automatic int unsigned ctrl_adaptive(int unsigned engine);
+    return 1 << (8 + engine);
+  endfunction
+
+  function automatic int unsigned stream_value(int unsigned window, int unsigned confirmations);
+    return (window & 'h7F) | ((confirmations & 3) << 8);
+  endfunction
 
   function automatic int unsigned reg_eng_static(int unsigned engine);
     return 'h100 + 'h20 * engine;
@@ -106,7 +125,8 @@ package apf_tb_pkg;
                row_reset(0), row_reset(3), row(64, 8, 1), issue_value(48, 1, 4),
                age_value(32, 256), CmdFlush, CmdClearCounters, CmdClearTimeout,
                StatusInflightMask, 1 << StatusTimeoutBit, cnt_eng(0, CntBurstAgeOut),
-               cnt_eng(0, CntQueueFullDrop), cnt_eng(0, CntBurstDrop)};
+               cnt_eng(0, CntQueueFullDrop), cnt_eng(0, CntBurstDrop), RegStream, StreamReset,
+               stream_value(64, 3)};
     foreach (mirror[i]) begin
       if (mirror[i] != apf_tb_header_value(i))
         return $sformatf("register mirror entry %0d is 0x%0h, header has 0x%0h", i, mirror[i],

@@ -65,6 +65,7 @@ module apf_tb_top;
   int                mesh_value;
   int                mesh_change_per_mille;  // random mesh load changes, per cycle
   bit                port_log;  // +port_log prints every port event
+  logic [MeshW-1:0]  mesh_logged;
 
   // MONITORS
   int                apb_completed;
@@ -105,6 +106,10 @@ module apf_tb_top;
     if (feedback.valid)
       $display("%0d feedback %0d line %h source %0d victim %0d %h", cycle, feedback.kind,
                feedback.line, feedback.source, feedback.victim_valid, feedback.victim_line);
+    if (mesh_load !== mesh_logged) begin
+      $display("%0d mesh %0d", cycle, mesh_load);
+      mesh_logged = mesh_load;
+    end
     if (psel && penable && pready)
       $display("%0d apb %s 0x%03h data 0x%08h err %b", cycle, pwrite ? "write" : "read", paddr,
                pwrite ? pwdata : prdata, pslverr);
@@ -185,6 +190,7 @@ module apf_tb_top;
         after_reset = 1;
         if (issue_valid !== 1'b0) test_fail("issue valid high during reset");
         if (pready !== 1'b0) test_fail("PREADY high during reset");
+        if (port_log && !after_reset) $display("%0d reset", cycle);
         apf_model_reset();
         l2.block_reset();
       end else if (checks_armed) begin
@@ -360,10 +366,13 @@ module apf_tb_top;
 
   // Exact mode holds only without stalls, drops, replacements and age-outs.
   task automatic check_exact_clean();
-    int unsigned zero_counters[$] = '{cnt_eng(0, CntBurstDrop), cnt_eng(0, CntBurstAgeOut),
-                                      cnt_eng(0, CntQueueFullDrop), cnt_eng(0, CntQueueReplace),
-                                      CntQueueAgeOut};
+    int unsigned zero_counters[$] = '{CntQueueAgeOut};
     logic [31:0] value;
+    for (int engine = 0; engine < NumEngines; engine++)
+      if (engine_built(engine))
+        zero_counters = {zero_counters, cnt_eng(engine, CntBurstDrop),
+                         cnt_eng(engine, CntBurstAgeOut), cnt_eng(engine, CntQueueFullDrop),
+                         cnt_eng(engine, CntQueueReplace)};
     foreach (zero_counters[i]) begin
       reg_read(zero_counters[i], value);
       if (value != 0)
@@ -373,6 +382,24 @@ module apf_tb_top;
       test_fail($sformatf("exact mode: %0d candidates never issued",
                           apf_model_outstanding_candidates()));
   endtask
+
+  // Sum of one counter over the engines present
+  task automatic read_engine_sum(input int unsigned offset, output longint unsigned sum);
+    logic [31:0] value;
+    sum = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (!engine_built(engine)) continue;
+      reg_read(cnt_eng(engine, offset), value);
+      sum += value;
+    end
+  endtask
+
+  function automatic longint unsigned model_engine_sum(input int unsigned offset);
+    longint unsigned sum = 0;
+    for (int engine = 0; engine < NumEngines; engine++)
+      if (engine_built(engine)) sum += apf_model_counter(cnt_eng(engine, offset));
+    return sum;
+  endfunction
 
   task automatic read_status(output logic [31:0] value);
     reg_read(RegStatus, value);

@@ -3,6 +3,7 @@ task automatic test_alt_sign();
   logic [PaW-1:0] base = 52'h0_0456_0000;
   int filler = 1;
 
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   set_exact(1);
 
   // deltas of +3s and -s on one PC, all lines distinct

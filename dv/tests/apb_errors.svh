@@ -27,11 +27,16 @@ task automatic expect_range(input int unsigned addr, input int unsigned good,
 endtask
 
 task automatic test_apb_errors();
-  int unsigned unmapped[$] = '{'h034, 'h038, 'h0FC, 'h118, 'h11C, 'h120, 'h124, 'h13C, 'h140,
-                               'h17C, 'h180, 'h1FC, 'h224, 'h23C, 'h31C, 'h3FC, 'h400, 'hFFC};
+  int unsigned unmapped[$] = '{'h038, 'h0FC, 'h118, 'h11C, 'h138, 'h13C, 'h140, 'h17C, 'h180,
+                               'h1FC, 'h224, 'h23C, 'h264, 'h27C, 'h31C, 'h3FC, 'h400, 'hFFC};
   int unsigned read_only[$] = '{RegId, RegHwcfg, RegStatus, RegLevels, cnt_eng(0, CntIssued),
                                 cnt_eng(0, CntQueueReplace), CntDemand, CntEpoch};
   int unsigned row_value;
+
+  // the stream block is mapped only with the stream engine
+  if (engine_built(EngStream))
+    read_only = {read_only, cnt_eng(EngStream, CntIssued), cnt_eng(EngStream, CntIntakeDrop)};
+  else unmapped = {unmapped, RegStream, reg_eng_static(EngStream), reg_eng_level(EngStream, 0)};
 
   // RESET VALUES
   expect_read(RegId, IdValue, 0);
@@ -47,9 +52,15 @@ task automatic test_apb_errors();
   expect_read(RegFbctl, FbctlReset, 0);
   expect_read(RegMeshceil, MeshceilReset, 0);
   expect_read(RegStride, StrideReset, 0);
-  expect_read(reg_eng_static(0), RowStaticReset, 0);
-  for (int level = 0; level < 5; level++) expect_read(reg_eng_level(0, level), row_reset(level), 0);
-  for (int index = 0; index < NumEngCounters; index++) expect_read(cnt_eng(0, 4 * index), 0, 0);
+  if (engine_built(EngStream)) expect_read(RegStream, StreamReset, 0);
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    if (!engine_built(engine)) continue;
+    expect_read(reg_eng_static(engine), RowStaticReset, 0);
+    for (int level = 0; level < 5; level++)
+      expect_read(reg_eng_level(engine, level), row_reset(level), 0);
+    for (int index = 0; index < NumEngCounters; index++)
+      expect_read(cnt_eng(engine, 4 * index), 0, 0);
+  end
   for (int index = 0; index < NumGlobalCounters; index++) expect_read(CntDemand + 4 * index, 0, 0);
 
   // UNMAPPED AND MISALIGNED
@@ -120,12 +131,21 @@ task automatic test_apb_errors();
   end
   expect_range(RegStride, 1, 0);
   expect_range(RegStride, 3, 0);
-  for (int slot = 0; slot < 6; slot++) begin
-    int unsigned addr = slot == 0 ? reg_eng_static(0) : reg_eng_level(0, slot - 1);
-    expect_range(addr, row(1, 1, 0), row(0, 1, 0));
-    expect_range(addr, row(64, 8, 1), row(65, 8, 1));
-    expect_range(addr, row(64, 1, 1), row(64, 0, 1));
-    expect_range(addr, row(1, 8, 0), row(1, 9, 0));
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    if (!engine_built(engine)) continue;
+    for (int slot = 0; slot < 6; slot++) begin
+      int unsigned addr = slot == 0 ? reg_eng_static(engine) : reg_eng_level(engine, slot - 1);
+      expect_range(addr, row(1, 1, 0), row(0, 1, 0));
+      expect_range(addr, row(64, 8, 1), row(65, 8, 1));
+      expect_range(addr, row(64, 1, 1), row(64, 0, 1));
+      expect_range(addr, row(1, 8, 0), row(1, 9, 0));
+    end
+  end
+  if (engine_built(EngStream)) begin
+    expect_range(RegStream, stream_value(1, 1), stream_value(0, 1));
+    expect_range(RegStream, stream_value(64, 3), stream_value(65, 3));
+    expect_range(RegStream, stream_value(8, 1), stream_value(8, 0));
+    expect_range(RegStream, stream_value(64, 1), stream_value(127, 1));
   end
 
   // reserved bits of an in-range write are dropped
@@ -134,10 +154,15 @@ task automatic test_apb_errors();
   expect_read(reg_eng_static(0), row_value, 0);
   expect_write(RegIssue, issue_value(48, 1, 4) | 32'hFFFF_8CC0, 0);
   expect_read(RegIssue, issue_value(48, 1, 4), 0);
+  if (engine_built(EngStream)) begin
+    expect_write(RegStream, stream_value(5, 3) | 32'hFFFF_FC80, 0);
+    expect_read(RegStream, stream_value(5, 3), 0);
+  end
 
   // back to reset values so the common end checks see a quiet block
   reset_dut(3);
   expect_read(RegIssue, IssueReset, 0);
   expect_read(RegFbthr, FbthrReset, 0);
   expect_read(reg_eng_static(0), RowStaticReset, 0);
+  if (engine_built(EngStream)) expect_read(RegStream, StreamReset, 0);
 endtask

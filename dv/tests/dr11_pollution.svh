@@ -14,6 +14,7 @@ task automatic test_dr11_pollution();
   string text = "";
 
   perf_fresh(60);
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   reg_write(RegEpoch, EpochLength);
   set_exact(1);
 

@@ -8,6 +8,7 @@ task automatic test_dr2_two_lanes();
   int first_missing = -1;
 
   perf_fresh(60);
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   set_exact(1);
 
   // Both lanes carry a new line of the sweep in one cycle. While ahead builds up to the

@@ -3,7 +3,7 @@ task automatic test_dr3_all_late();
   logic [PcW-1:0] pc = 64'h0000_0000_8000_9080;
   logic [PaW-1:0] base = 52'h0_0B00_0000;
   logic [PaW-1:0] flood = 52'h0_2B00_0000;
-  logic [31:0] useful, late, useless;
+  longint unsigned useful, late, useless;
 
   // A static row of degree 1 keeps each prefetch one line, 8 cycles, ahead of its demand,
   // far less than the memory latency.
@@ -23,9 +23,9 @@ task automatic test_dr3_all_late();
                  Lines + 8, 1, 3);
   wait_idle();
 
-  reg_read(cnt_eng(0, CntUseful), useful);
-  reg_read(cnt_eng(0, CntLate), late);
-  reg_read(cnt_eng(0, CntUseless), useless);
+  read_engine_sum(CntUseful, useful);
+  read_engine_sum(CntLate, late);
+  read_engine_sum(CntUseless, useless);
   $display("figure: dr3_all_late issued %0d, late merges %0d, first uses %0d, timeliness %0.3f, evicted unused %0d; counters useful %0d late %0d useless %0d",
            l2.prefetches_accepted, l2.late_merges, l2.first_uses,
            perf_ratio(l2.first_uses, l2.first_uses + l2.late_merges),
@@ -37,7 +37,7 @@ task automatic test_dr3_all_late();
   if (useful != late) test_fail($sformatf("useful counter %0d, late counter %0d", useful, late));
   if (late != l2.late_merges)
     test_fail($sformatf("late counter %0d, the L2 sent %0d late merges", late, l2.late_merges));
-  if (apf_model_counter(cnt_eng(0, CntUseful)) != apf_model_counter(cnt_eng(0, CntLate)))
+  if (model_engine_sum(CntUseful) != model_engine_sum(CntLate))
     test_fail("model useful and late counters differ");
   if (useless != l2.evicted_unused)
     test_fail($sformatf("useless counter %0d, the L2 sent %0d evicted unused", useless,

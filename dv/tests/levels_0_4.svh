@@ -14,6 +14,7 @@ task automatic wait_level(input int target, input int max_epochs);
 endtask
 
 task automatic test_levels_0_4();
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   reg_write(RegEpoch, 1024);
   l2.demand_mshrs = 1 << 20;
 

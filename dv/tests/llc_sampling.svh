@@ -2,9 +2,10 @@ task automatic test_llc_sampling();
   int shift = rng.range(1, 3);
   $display("LLC sampling shift %0d", shift);
 
-  // every candidate is LLC-only, so the issue order is the order of LLC-only loads
-  reg_write(RegCtrl, CtrlReset & ~(1 << 8));
-  reg_write(reg_eng_static(0), row(16, 4, 0));
+  // every candidate of every engine is LLC-only, so the issue order is the order of LLC-only loads
+  reg_write(RegCtrl, CtrlReset & ~ctrl_adaptive(EngStride) & ~ctrl_adaptive(EngStream));
+  reg_write(reg_eng_static(EngStride), row(16, 4, 0));
+  if (engine_built(EngStream)) reg_write(reg_eng_static(EngStream), row(16, 4, 0));
   reg_write(RegIssue, issue_value(48, 1, shift));
   direct_sweep(64'h8001_1000, 52'h0_1B00_0000, 64, 120, 1, 8);
   wait_idle();

@@ -51,6 +51,71 @@ always @(negedge clk) begin
   end
 end
 
+// PER-ENGINE EPOCH FIGURES
+// Running totals of the L2 model's per-source numbers and the model's levels, taken at every
+// epoch end the model counts.
+typedef struct {
+  longint taken[NumEngines];
+  longint taken_l2[NumEngines];
+  longint used[NumEngines];
+  int     level[NumEngines];
+} perf_epoch_t;
+
+perf_epoch_t perf_epochs[$];
+longint      perf_epochs_seen;
+
+always @(negedge clk) begin
+  if (perf_monitor_on && rst_ni && l2 != null &&
+      longint'(apf_model_counter(CntEpoch)) != perf_epochs_seen) begin
+    perf_epoch_t totals;
+    perf_epochs_seen = apf_model_counter(CntEpoch);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      totals.taken[engine] = l2.source_taken[engine];
+      totals.taken_l2[engine] = l2.source_taken_l2[engine];
+      totals.used[engine] = l2.source_first_uses[engine] + l2.source_late_merges[engine];
+      totals.level[engine] = apf_model_level(engine);
+    end
+    perf_epochs.push_back(totals);
+  end
+end
+
+// Per epoch and engine present: requests taken (L2 fills among them), used, level after
+function automatic string perf_epoch_text();
+  string text = "";
+  foreach (perf_epochs[i]) begin
+    text = {text, $sformatf(" | epoch %0d", i + 1)};
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      longint taken = perf_epochs[i].taken[engine];
+      longint taken_l2 = perf_epochs[i].taken_l2[engine];
+      longint used = perf_epochs[i].used[engine];
+      if (!engine_built(engine)) continue;
+      if (i > 0) begin
+        taken -= perf_epochs[i-1].taken[engine];
+        taken_l2 -= perf_epochs[i-1].taken_l2[engine];
+        used -= perf_epochs[i-1].used[engine];
+      end
+      text = {text, $sformatf(" %s %0d (%0d L2) used %0d level %0d",
+                              engine == EngStride ? "stride" : "stream", taken, taken_l2, used,
+                              perf_epochs[i].level[engine])};
+    end
+  end
+  return text;
+endfunction
+
+// Totals of one run per engine present
+function automatic string perf_engine_text();
+  string text = "";
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    if (!engine_built(engine)) continue;
+    text = {text, $sformatf(" %s taken %0d (%0d L2) used %0d (first uses %0d, late merges %0d)",
+                            engine == EngStride ? "stride" : "stream", l2.source_taken[engine],
+                            l2.source_taken_l2[engine],
+                            l2.source_first_uses[engine] + l2.source_late_merges[engine],
+                            l2.source_first_uses[engine], l2.source_late_merges[engine])};
+  end
+  return text;
+endfunction
+
 always @(posedge clk) begin
   if (perf_monitor_on && rst_ni && issue_valid && issue_ready) begin
     perf_line_issued[issue.line] = 1;
@@ -68,6 +133,8 @@ function automatic void perf_monitor_clear();
   perf_line_seen.delete();
   perf_line_issued.delete();
   perf_miss_mshr.delete();
+  perf_epochs.delete();
+  perf_epochs_seen = 0;
 endfunction
 
 function automatic real perf_ratio(longint numerator, longint denominator);
@@ -100,7 +167,7 @@ task automatic perf_trace(input string name, input bit large_page, input bit ena
                           output perf_run_t run);
   longint start;
   string mode = "enabled";
-  logic [31:0] burst_drops, queue_full;
+  longint unsigned burst_drops, queue_full;
 
   perf_fresh(60);
   if (!enabled) begin
@@ -124,12 +191,16 @@ task automatic perf_trace(input string name, input bit large_page, input bit ena
   run.late_merges = l2.late_merges;
   run.issued = l2.prefetches_accepted;
   foreach (perf_level_accesses[level]) run.level_accesses[level] = perf_level_accesses[level];
-  reg_read(cnt_eng(0, CntBurstDrop), burst_drops);
-  reg_read(cnt_eng(0, CntQueueFullDrop), queue_full);
+  read_engine_sum(CntBurstDrop, burst_drops);
+  read_engine_sum(CntQueueFullDrop, queue_full);
   $display("run %s %s %s: %0d cycles, %0d accesses, %0d new lines, %0d primary misses, %0d misses, %0d first uses, %0d late merges, %0d issued, %0d burst drops, %0d queue-full drops",
            name, large_page ? "2M" : "4K", mode, run.cycles,
            run.accesses, run.new_lines, run.primary_misses, run.misses, run.first_uses,
            run.late_merges, run.issued, burst_drops, queue_full);
+  if (enabled) begin
+    $display("run %s %s engines:%s", name, large_page ? "2M" : "4K", perf_engine_text());
+    $display("run %s %s epochs:%s", name, large_page ? "2M" : "4K", perf_epoch_text());
+  end
 endtask
 
 // FIGURES

@@ -79,6 +79,7 @@ task automatic test_perf_random_runs();
   perf_epoch_rates(Epochs, EpochLength, rates, accuracy, levels);
   $display("figure: perf_random_runs issued per demand access:%s",
            perf_rate_list(rates, accuracy, levels));
+  $display("figure: perf_random_runs per engine:%s", perf_epoch_text());
 
   // Later epochs are figures only. At level 0 these runs are about half accurate, and an
   // epoch that reaches the high accuracy threshold climbs back to level 1 by the level-0 rule.

@@ -30,6 +30,6 @@ endtask
 task automatic test_ranges();
   int settings[8][3] = '{'{1, 1, 48}, '{64, 8, 48}, '{1, 8, 48}, '{64, 1, 48},
                          '{1, 1, 1}, '{64, 8, 1}, '{16, 4, 1}, '{64, 8, 2}};
-  reg_write(RegCtrl, CtrlReset & ~(1 << 8));
+  reg_write(RegCtrl, CtrlReset & ~ctrl_adaptive(EngStride) & ~ctrl_enable(EngStream));
   foreach (settings[i]) ranges_phase(i, settings[i][0], settings[i][1], settings[i][2]);
 endtask

@@ -8,6 +8,7 @@ task automatic test_rev1_level0_climb();
   string text = "";
 
   perf_fresh(60);
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   reg_write(RegEpoch, EpochLength);
   reg_write(RegMeshceil, 32'h0000_0244);
   set_exact(1);
@@ -56,6 +57,7 @@ task automatic test_rev1_level0_lanes();
   int issued_second = 0;
 
   perf_fresh(60);
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   reg_write(RegEpoch, EpochLength);
   reg_write(RegMeshceil, 32'h0000_0244);
   reg_write(RegFbctl, (FbctlReset & ~32'h7000) | (1 << 12));

@@ -7,6 +7,7 @@ task automatic test_rev2_llc_samples();
   string text = "";
 
   perf_fresh(60);
+  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStream));
   reg_write(RegEpoch, EpochLength);
   reg_write(reg_eng_static(0), RowStaticReset & ~32'h1_0000);
   for (int level = 0; level < NumLevels; level++)

@@ -1,5 +1,6 @@
 task automatic test_smoke();
   logic [31:0] value;
+  longint unsigned issued;
 
   reg_read(RegId, value);
   if (value != IdValue) test_fail($sformatf("ID reads 0x%08h", value));
@@ -13,7 +14,8 @@ task automatic test_smoke();
 
   if (issued_count == 0) test_fail("no prefetch issued");
   if (l2.first_uses + l2.late_merges == 0) test_fail("no prefetch was used");
-  reg_read(cnt_eng(0, CntIssued), value);
-  if (value != issued_count)
-    test_fail($sformatf("issued counter %0d, %0d taken at the port", value, issued_count));
+  read_engine_sum(CntIssued, issued);
+  if (issued != issued_count)
+    test_fail($sformatf("issued counters add up to %0d, %0d taken at the port", issued,
+                        issued_count));
 endtask

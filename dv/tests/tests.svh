@@ -31,6 +31,20 @@
 `include "rev1_level0_climb.svh"
 `include "rev2_llc_samples.svh"
 `include "rev4_reset_hold.svh"
+`include "stream_common.svh"
+`include "stream_basic.svh"
+`include "stream_intake_drop.svh"
+`include "stream_desc_region.svh"
+`include "stream_window.svh"
+`include "stream_trackers.svh"
+`include "stream_ranges.svh"
+`include "stream_dist_deg_write.svh"
+`include "stream_region_switch.svh"
+`include "stream_off.svh"
+`include "stream_static_adaptive.svh"
+`include "dr4_two_streams.svh"
+`include "dr4_scattered_hits.svh"
+`include "rev3_region_size.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -68,6 +82,19 @@ task automatic run_test(input string name);
     "rev1_level0_lanes": test_rev1_level0_lanes();
     "rev2_llc_samples": test_rev2_llc_samples();
     "rev4_reset_hold": test_rev4_reset_hold();
+    "stream_basic": test_stream_basic();
+    "stream_intake_drop": test_stream_intake_drop();
+    "stream_desc_region": test_stream_desc_region();
+    "stream_window": test_stream_window();
+    "stream_trackers": test_stream_trackers();
+    "stream_ranges": test_stream_ranges();
+    "stream_dist_deg_write": test_stream_dist_deg_write();
+    "stream_region_switch": test_stream_region_switch();
+    "stream_off": test_stream_off();
+    "stream_static_adaptive": test_stream_static_adaptive();
+    "dr4_two_streams": test_dr4_two_streams();
+    "dr4_scattered_hits": test_dr4_scattered_hits();
+    "rev3_region_size": test_rev3_region_size();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
