@@ -15,8 +15,8 @@ Inside the block and on the issue and feedback ports lines are 46-bit line
 addresses (address bits 51:6).
 
 Four engines are defined (stride 0, stream 1, spatial 2, correlation 3). This
-version of the block contains the stride engine only. The enable bits of the
-other three read as zero, their register blocks are unmapped and they never
+version of the block contains the stride and stream engines. The enable bits of
+the other two read as zero, their register blocks are unmapped and they never
 issue. Register ``HWCFG`` tells software which engines are present.
 
 Ports
@@ -266,9 +266,7 @@ carries the entry's confidence after the update and the trigger's region.
 Stream engine
 ~~~~~~~~~~~~~
 
-The stream engine is not present in this version, and its rules below are
-fixed ahead of it because the issue queue and the reference model depend on
-them. It has 32 fully associative trackers and takes one access a cycle from
+The stream engine has 32 fully associative trackers and takes one access a cycle from
 its intake FIFO (misses and prefetch hits only). A tracker holds its region
 (2 MiB or 4 KiB, with the region's base), the last demand line, the head (the
 last line proposed), a direction (none, ascending or descending), a
@@ -284,7 +282,8 @@ region keep two trackers, and the size rule keeps an access through a 4 KiB
 mapping from extending a 2 MiB tracker past its own page. Among several
 matching trackers the lowest-numbered one is taken. An access that matches no
 tracker allocates the lowest-numbered invalid tracker, else the least recently
-used one, with ``last = head = L``, no direction and no confirmations. Every
+used one, with ``last = head = L``, no direction, no confirmations and the
+active bit clear. A tracker stays active until it is replaced. Every
 match and allocation makes the tracker the most recently used.
 
 For a matched tracker::
@@ -314,7 +313,8 @@ The engine takes an access from its intake FIFO in every cycle in which the
 FIFO is not empty, so the FIFO's timing is a function of the access sequence.
 An access presented in port cycle ``p`` leaves the FIFO in cycle ``c = max(p +
 2, c')``, where ``c'`` is one cycle after the access ahead of it left, and it
-uses the settings written before cycle ``c``. An access that finds the FIFO
+uses the settings written before cycle ``c``. An access that leaves the FIFO
+while the engine is disabled is discarded. An access that finds the FIFO
 holding 8 accesses at the end of cycle ``p + 1`` is dropped, lane 0 before lane
 1, counting the access that leaves in that cycle as gone.
 
@@ -510,7 +510,7 @@ Global registers
    * - 0x004
      - ``HWCFG``
      - RO
-     - 3:0 engines present (``0x1``)
+     - 3:0 engines present (``0x3``)
    * - 0x008
      - ``CTRL``
      - RW
@@ -570,8 +570,7 @@ Global registers
    * - 0x034
      - ``STREAM``
      - RW
-     - 6:0 window in lines (8, 1 to 64); 9:8 confirmations (2, 1 to 3).
-       Unmapped while the stream engine is not present.
+     - 6:0 window in lines (8, 1 to 64); 9:8 confirmations (2, 1 to 3)
 
 Engine registers
 ~~~~~~~~~~~~~~~~
