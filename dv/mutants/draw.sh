@@ -62,6 +62,9 @@ draw_pool() {
     text=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
     mutated=$(mutate "$text")
     [[ -n "$mutated" && "$mutated" != "$text" ]] || continue
+    # A line already in the table is not drawn again
+    awk -F'\t' -v f="$file" -v o="$text" '$4 == f && $6 == o { found = 1 } END { exit !found }' \
+      "$table" && continue
     kind=data
     grep -Eqi "$control_words" <<< "$text" && kind=control
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$kind" "$file" "$line" "$text" "$mutated" >> "$table"
@@ -71,7 +74,7 @@ draw_pool() {
   done < <(pick "$pool")
 }
 
-assignment='^[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*(\.[A-Za-z_][A-Za-z0-9_]*)*[[:space:]]*<='
+assignment='(^|\)[[:space:]]*)[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*(\.[A-Za-z_][A-Za-z0-9_]*)*[[:space:]]*<='
 all=$(candidates "$@")
 control=$(while IFS=: read -r file line; do
   sed -n "${line}p" "$file" | grep -Eqi "$control_words" && echo "$file:$line"
