@@ -56,7 +56,7 @@ Findings
      - medium
      - Trackers match on a window around the last demand and the head. A
        demand past the head moves the head.
-     - Not built: the stream engine is not in this version
+     - ``dr4_two_streams``, ``dr4_scattered_hits``, ``stream_window``
    * - DR-5
      - A low-confidence burst starved by a long high-confidence sweep issues
        stale lines afterwards. The cap is written from 48 to 1 with 30
@@ -75,8 +75,9 @@ Findings
      - The feedback controller counts only port events. Queue-full drops and
        replacements are counted per engine. The testbench accepts any
        proposing engine as the source.
-     - ``dr6_adaptive`` (levels compared with the model every epoch; one
-       engine in this version)
+     - ``dr6_adaptive`` (levels compared with the model every epoch),
+       ``smoke`` and ``stream_static_adaptive``. No test yet runs both engines
+       adaptive over several epochs with exact level checks.
    * - DR-7
      - A 96-byte struct stride touches lines 0, 1, 3, 4, 6. Line deltas
        alternate and never confirm.
@@ -149,7 +150,7 @@ Findings
        region rule forbids.
      - medium
      - An access matches a tracker only when their region sizes are equal.
-     - Not built: the rule is in the specification and the test plan
+     - ``rev3_region_size``, ``stream_region_switch``
    * - R-4
      - After a reset of this block alone the L2 still holds 48 prefetches.
        Lines issue again while in flight, up to 96 are outstanding, and old

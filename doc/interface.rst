@@ -515,8 +515,10 @@ Global registers
      - ``CTRL``
      - RW
      - 0 global enable (1); 1 region mode, 0 4 KiB, 1 2 MiB (1); 7:4 engine
-       enables (1 each); 11:8 adaptive mode per engine (1 each). Bits of
-       absent engines read zero.
+       enables (stride 1, stream 0); 11:8 adaptive mode per engine (1 each).
+       Bits of absent engines read zero. The stream engine starts disabled
+       because, beside the stride engine, it proposes the lines that a struct
+       stride skips until the throttle lowers it.
    * - 0x00C
      - ``CMD``
      - WO, reads 0

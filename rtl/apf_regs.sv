@@ -219,9 +219,9 @@ module apf_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       global_enable_q <= 1'b1;
-      engine_enable_q <= EnginesBuilt;
+      engine_enable_q <= EnginesBuilt & EnginesOnAtReset;
       adaptive_q <= EnginesBuilt;
-      active_q <= EnginesBuilt;
+      active_q <= EnginesBuilt & EnginesOnAtReset;
       settings_q.region_2m <= 1'b1;
     end else if (write_ctrl) begin
       global_enable_q <= pwdata_i[0];

@@ -16,9 +16,7 @@
 #define ENGINE_PRESENT(e) ((MODEL_ENGINES >> (e)) & 1u)
 #define ENGINE_COUNT                                                           \
   (ENGINE_PRESENT(0u) + ENGINE_PRESENT(1u) + ENGINE_PRESENT(2u) + ENGINE_PRESENT(3u))
-#define MODEL_CTRL_RESET                                                       \
-  (APF_CTRL_RESET | (MODEL_ENGINES << APF_CTRL_ENG_ENABLE_SHIFT) |             \
-   (MODEL_ENGINES << APF_CTRL_ADAPTIVE_SHIFT))
+#define MODEL_CTRL_RESET (APF_CTRL_RESET | (MODEL_ENGINES << APF_CTRL_ADAPTIVE_SHIFT))
 
 // SIZES
 #define LINE_MASK ((1ull << 46) - 1)

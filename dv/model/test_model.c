@@ -8,7 +8,8 @@
 // EXPECTED WITH AND WITHOUT THE STREAM ENGINE
 #define STREAM_BUILT ENGINE_PRESENT(APF_ENG_STREAM)
 #define HWCFG_EXPECTED (STREAM_BUILT ? 0x3u : 0x1u)
-#define CTRL_EXPECTED (STREAM_BUILT ? 0x333u : 0x113u)
+#define CTRL_EXPECTED (STREAM_BUILT ? 0x313u : 0x113u)  // the stream engine starts disabled
+#define CTRL_ALL_EXPECTED (STREAM_BUILT ? 0x333u : 0x113u)
 #define LEVELS_EXPECTED (STREAM_BUILT ? 0x22u : 0x2u)
 
 static int passed;
@@ -198,7 +199,7 @@ static void test_apb_errors(void) {
       {0x018, 0xFFFF8030, 0x0030},  {0x018, 0x7301, 0x7301},     {0x020, 1024, 1024},
       {0x020, 65536, 65536},        {0x024, 0x1A208080, 0x1A208080}, {0x02C, 0x4444, 0x4444},
       {0x030, 3, 3},                {0x100, 0x10840, 0x10840},   {0x104, 0xFFFEF101, 0x00000101},
-      {0x008, 0xFFFFFFFF, CTRL_EXPECTED}, {0x008, 0x0, 0x0},     {0x00C, 0x0, 0x0},
+      {0x008, 0xFFFFFFFF, CTRL_ALL_EXPECTED}, {0x008, 0x0, 0x0},     {0x00C, 0x0, 0x0},
   };
   for (unsigned i = 0; i < sizeof good / sizeof good[0]; i++) {
     char name[64];
@@ -666,6 +667,11 @@ static void start_stream(void) {
   write_cycle(0x008, STREAM_ONLY);
 }
 
+static void start_both(int exact) {
+  start(exact);
+  write_cycle(0x008, CTRL_ALL_EXPECTED);
+}
+
 static void miss_with_pc(uint64_t pc, uint64_t line, int large_page) {
   apf_model_train(0, pc, line << 6, 1, large_page);
   end_cycle();
@@ -984,7 +990,7 @@ static void test_stream_settings(void) {
 
 static void test_stream_with_stride(void) {
   uint64_t a = REGION_LINE + 200;
-  start(1);
+  start_both(1);
   miss_run(a, 1, 3, 1);
   expect_value((uint64_t)outstanding(), 4, "both engines: stride proposes first");
   idle(1);
@@ -1009,7 +1015,7 @@ static void test_stream_with_stride(void) {
   // Free interleaving between the engines
   uint64_t x = REGION_LINE + 3000;
   uint64_t y = REGION_LINE + 6000;
-  start(1);
+  start_both(1);
   for (uint64_t i = 0; i < 3; i++) access_at(0x1000, (x + 2 * i) << 6, 1);
   for (uint64_t i = 0; i < 3; i++) miss_with_pc(0x9000 + 0x100 * i, y + i, 1);
   idle(2);
@@ -1027,7 +1033,7 @@ static void test_stream_with_stride(void) {
 
   // The stream's line already issued by the stride is dropped as recent
   for (int exact = 1; exact >= 0; exact--) {
-    start(exact);
+    start_both(exact);
     miss_run(a, 1, 3, 1);
     expect(issue_from(a + 3, 0, 1) == 0, "recent: stride line before the stream proposes it");
     expect_value((uint64_t)outstanding(), (uint64_t)(exact ? 6 : 0), "recent: stream skips the issued line");
@@ -1050,7 +1056,7 @@ static void run_epoch_both(int issues) {
 }
 
 static void test_stream_sampling(void) {
-  start(1);
+  start_both(1);
   filler_index = 0;
   write_cycle(0x020, 1024);
   run_epoch_both(80);

@@ -28,7 +28,7 @@ package apf_tb_pkg;
   localparam int unsigned StatusTimeoutBit = 9;
 
   // reset values
-  localparam int unsigned CtrlReset = 'h00000333;
+  localparam int unsigned CtrlReset = 'h00000313;
   localparam int unsigned LevelsReset = 'h00000022;
   localparam int unsigned IssueReset = 'h00004130;
   localparam int unsigned AgeReset = 'h01000020;

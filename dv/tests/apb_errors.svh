@@ -105,7 +105,7 @@ task automatic test_apb_errors();
 
   // RESERVED AND ABSENT-ENGINE BITS
   expect_write(RegCtrl, 32'hFFFF_FFFF, 0);
-  expect_read(RegCtrl, CtrlReset, 0);
+  expect_read(RegCtrl, CtrlReset | ctrl_enable(EngStream), 0);  // every present engine on
   expect_write(RegCmd, 32'hFFFF_FFF8, 0);
   expect_read(RegCmd, 0, 0);
 

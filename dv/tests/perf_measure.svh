@@ -163,6 +163,8 @@ task automatic perf_fresh(input int latency = 60);
 endtask
 
 // TRACE RUN
+int unsigned perf_ctrl = CtrlReset;  // CTRL of the enabled runs
+
 task automatic perf_trace(input string name, input bit large_page, input bit enabled,
                           output perf_run_t run);
   longint start;
@@ -170,6 +172,7 @@ task automatic perf_trace(input string name, input bit large_page, input bit ena
   longint unsigned burst_drops, queue_full;
 
   perf_fresh(60);
+  if (enabled && perf_ctrl != CtrlReset) reg_write(RegCtrl, perf_ctrl);
   if (!enabled) begin
     mode = "disabled";
     reg_write(RegCtrl, CtrlReset & ~32'h1);

@@ -25,7 +25,7 @@ end
 // SETUP
 // The stride engine is switched off so that every request comes from the stream engine.
 task automatic stream_alone(input bit adaptive = 1);
-  int unsigned value = CtrlReset & ~ctrl_enable(EngStride);
+  int unsigned value = (CtrlReset | ctrl_enable(EngStream)) & ~ctrl_enable(EngStride);
   if (!adaptive) value &= ~ctrl_adaptive(EngStream);
   reg_write(RegCtrl, value);
 endtask

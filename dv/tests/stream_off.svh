@@ -6,7 +6,7 @@ endfunction
 task automatic test_stream_off();
   localparam int Streams = 4;
   localparam int QueueHeld = 16 + 2;  // pending queue, candidate being checked, output register
-  int unsigned stream_on = CtrlReset & ~ctrl_enable(EngStride) & ~ctrl_adaptive(EngStream);
+  int unsigned stream_on = (CtrlReset | ctrl_enable(EngStream)) & ~ctrl_enable(EngStride) & ~ctrl_adaptive(EngStream);
   longint issued_before_write;
   longint issued_after_write;
   int burst_issued = 0;

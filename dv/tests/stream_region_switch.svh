@@ -7,7 +7,7 @@ task automatic test_stream_region_switch();
   longint switched;
   int early;
 
-  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStride) & ~32'h2);
+  reg_write(RegCtrl, (CtrlReset | ctrl_enable(EngStream)) & ~ctrl_enable(EngStride) & ~32'h2);
   set_exact(1);
   stream_sweep(large_first, 1, 8, 1, 6, 64'h8002_6000);
   stream_sweep(small_first, 1, 8, 0, 6, 64'h8002_6104);
@@ -17,7 +17,7 @@ task automatic test_stream_region_switch();
   if (stream_issued_between(large_first + 46'd32, large_first + 46'd80) != 0)
     test_fail("a 4 KiB tracker proposed past its page");
 
-  reg_write(RegCtrl, CtrlReset & ~ctrl_enable(EngStride));
+  reg_write(RegCtrl, (CtrlReset | ctrl_enable(EngStream)) & ~ctrl_enable(EngStride));
   switched = cycle;
 
   // Large page: the first two accesses only allocate and confirm, the third triggers

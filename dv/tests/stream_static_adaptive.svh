@@ -16,7 +16,7 @@ endtask
 
 task automatic test_stream_static_adaptive();
   localparam int EpochLength = 1024;
-  int unsigned stream_adaptive = CtrlReset & ~ctrl_enable(EngStride);
+  int unsigned stream_adaptive = (CtrlReset | ctrl_enable(EngStream)) & ~ctrl_enable(EngStride);
   int unsigned stream_static = stream_adaptive & ~ctrl_adaptive(EngStream);
   bit accurate[10] = '{1, 1, 0, 0, 0, 0, 1, 1, 0, 0};
   bit adaptive[10] = '{1, 1, 0, 0, 1, 1, 0, 0, 1, 1};

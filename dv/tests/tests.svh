@@ -46,11 +46,13 @@
 `include "dr4_two_streams.svh"
 `include "dr4_scattered_hits.svh"
 `include "rev3_region_size.svh"
+`include "perf_all_engines.svh"
 
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
     "reset_feedback": test_reset_feedback();
+    "perf_all_engines": test_perf_all_engines();
     "apb_errors": test_apb_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
     "stall_long": test_stall_long();

@@ -8,13 +8,15 @@ each engine in a closed loop on accuracy, lateness, pollution and mesh load.
 The registers sit behind an APB4 slave.
 
 This version contains the training front end, the per-PC stride engine, the
-issue queue, the feedback controller and the registers. The stream, spatial
-and correlation engines are not built yet. Their enable bits read as zero and
-their register blocks are unmapped.
+stream engine, the issue queue, the feedback controller and the registers. The
+spatial and correlation engines are not built yet. Their enable bits read as
+zero and their register blocks are unmapped. The stream engine is built but
+starts disabled (see the known issues).
 
 ```
  training x2 ──► apf_train ──────────────► apf_stride ──► burst FIFO ──┐
-  (always ready)  filter, epoch, stamp                                 ▼
+  (always ready)  filter, epoch, stamp ─► intake FIFO ─► apf_stream ───┤
+                      │                                                ▼
                       │                                   apf_issue ──► issue port
                       ▼                                   pick, check,   (valid/ready)
  feedback ───────► apf_feedback ── levels ──► engines     queue, tokens
@@ -30,6 +32,9 @@ their register blocks are unmapped.
 - Stride engine: 256 entries (8 ways x 32 sets, tree pseudo-LRU), byte-precise
   strides with a sub-line rule, 2-bit confidence, run-ahead to the programmed
   distance and degree, both lanes applied in order every cycle.
+- Stream engine: 32 trackers matched on a window around the last demand and
+  the head, both directions, programmable confirmations, run-ahead to 64 lines
+  inside the tracker's own page or region, fed by an 8-entry intake FIFO.
 - Issue queue: confidence pick, page or region clip, 64-entry recent-issue
   filter, 16-entry pending queue with merge, replacement and age limit, 48
   in-flight entries with tokens taken at the output register and returned
@@ -91,23 +96,40 @@ on scattered frames and are reported only.
 | First stride prefetch after the confirming access | 6 cycles | 6 cycles on lane 0, on lane 1, and on lane 1 behind lane 0 | latency6 |
 | List walk, second pass | 50% | not measured (no correlation engine yet) | |
 
+With the stream engine enabled beside the stride engine (`perf_all_engines`),
+array_sweep stays at 100.0%, 99.8%, 100.0%, but struct_stride_96 falls to
+100.0%, 77.3%, 99.7% and struct_stride_160 to 96.1%, 40.1%, 58.3%. The stream
+tests (`stream_*`, `dr4_two_streams` with 99.6% coverage of each of two
+interleaved streams, `dr4_scattered_hits` with 100.0%) run with the stride
+engine off.
+
 `make synth` (outside CI, about 30 minutes) synthesizes the full-size design on
-ASAP7 and times it at the slow corner at 575 MHz before placement. The last run
-gave 352,415 cells and 44,679 um2, and a worst slack of -536 ps. Every failing
-path is in the stride engine's compare stage and its burst generator. The front
-end (+642 ps), issue queue (+202 ps), feedback controller (+268 ps) and
-registers (+452 ps) meet the clock.
+ASAP7 and times it at the slow corner at 575 MHz before placement. It was run
+once, before the stride engine's compare stage was restructured and before the
+stream engine joined. That run gave 352,415 cells and 44,679 um2, and a worst
+slack of -536 ps. Every failing path was in the stride engine's compare stage
+and its burst generator. The front end (+642 ps), issue queue (+202 ps),
+feedback controller (+268 ps) and registers (+452 ps) met the clock. The
+current RTL has not been through `make synth`.
 
 ## Known issues
 
 Each line is a known gap of this version and its reason.
 
-- The stream, spatial and correlation engines are not in the block. Their
-  enable bits read zero and their register blocks are unmapped, so the
-  list-walk target is not measured yet.
-- 575 MHz is not met: the stride engine's compare stage chains lane 0's update
-  into lane 1's and misses by 536 ps, and its burst generator by 83 ps
-  (`make synth`, slow corner, before placement).
+- The spatial and correlation engines are not in the block. Their enable bits
+  read zero and their register blocks are unmapped, so the list-walk target is
+  not measured yet.
+- The stream engine starts disabled. Beside the stride engine it follows the
+  prefetch hits of a struct stride and proposes the lines the stride skips, so
+  with both enabled the accuracy on struct_stride_96 and struct_stride_160 is
+  77.3% and 40.1% against the 80% target (`perf_all_engines`, listed as
+  failing). The throttle lowers the stream engine to level 0 within two epochs,
+  but level 0 still lets one trigger in eight through.
+- 575 MHz is not met. The last `make synth` run, on the RTL before the stride
+  compare stage was restructured, missed by 536 ps in that stage and by 83 ps
+  in the burst generator. The restructure has not been through `make synth`.
+- The stream engine's own timing has only been estimated outside the flow
+  (about 40 ps short), not through `make synth`.
 - A uniform random trace provokes no stride candidates at all, so
   `perf_random_lines` shows the target met trivially. The throttle is shown on
   random short stride runs instead (`perf_random_runs`).
