@@ -17,6 +17,7 @@ lint:
 	slang -q -Werror -f rtl/apf.f --top apf_top
 
 elab:
+	@mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
 
 # TESTS
