@@ -126,9 +126,20 @@ if [[ $base_fail -ne 0 ]]; then
   exit 1
 fi
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
+# Waived rows are not run; at most two may be waived
+if [[ $(grep -c . "$waived") -gt 2 ]]; then
+  echo "mutants: more than two rows are waived"
+  exit 1
+fi
+{
+  tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
+    if grep -q "^$id"$'\t' "$waived"; then
+      echo "$id waived" >&3
+      continue
+    fi
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+} 3>&1 | sort | tee "$work/results.txt"
 
 # SUMMARY
 killed=$(grep -c ' killed$' "$work/results.txt" || true)
@@ -137,13 +148,8 @@ failed=0
 while read -r id result; do
   case $result in
     killed | equivalent) ;;
-    survived)
-      if grep -q "^$id"$'\t' "$waived" 2>/dev/null; then
-        echo "$id survived, waived: $(grep "^$id"$'\t' "$waived" | cut -f2)"
-      else
-        survived=$((survived + 1))
-      fi
-      ;;
+    waived) echo "$id waived: $(grep "^$id"$'\t' "$waived" | cut -f2)" ;;
+    survived) survived=$((survived + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done < "$work/results.txt"
