@@ -35,8 +35,8 @@ run_one() {
   # BUILD AND RUN
   if [[ $test == eqy* ]]; then
     # Equivalence of the mutated unit with the original, for mutants in unreachable logic.
-    # eqy:NET leaves the mutated net out of the matching, so only registers and ports are compared
-    # through it.
+    # eqy:NET,NET leaves the listed nets out of the matching, so the logic through them is
+    # compared from registers and ports rather than from cut points.
     name=$(basename "$file" .sv)
     {
       echo "[gold]"
@@ -47,8 +47,11 @@ run_one() {
       echo "prep -top $name"
       if [[ $test == eqy:* ]]; then
         echo "[match $name]"
-        echo "gold-nomatch ${test#eqy:}*"
-        echo "gate-nomatch ${test#eqy:}*"
+        local nets=${test#eqy:}
+        for net in ${nets//,/ }; do
+          echo "gold-nomatch $net*"
+          echo "gate-nomatch $net*"
+        done
       fi
       echo "[strategy sat]"
       echo "use sat"
