@@ -12,7 +12,7 @@ mkdir -p "$work"
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$work/$id
-  local current indent name seed
+  local indent name seed
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
 
