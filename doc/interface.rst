@@ -14,10 +14,9 @@ active-low asynchronous reset (``rst_ni``) whose release is synchronous to
 Inside the block and on the issue and feedback ports lines are 46-bit line
 addresses (address bits 51:6).
 
-Four engines are defined (stride 0, stream 1, spatial 2, correlation 3). This
-version of the block contains the stride and stream engines. The enable bits of
-the other two read as zero, their register blocks are unmapped and they never
-issue. Register ``HWCFG`` tells software which engines are present.
+The block has four engines (stride 0, stream 1, spatial 2, correlation 3), and
+every one of them is enabled at reset. Register ``HWCFG`` tells software which
+engines are present.
 
 Ports
 -----
@@ -188,8 +187,26 @@ A surviving access goes to every enabled engine that takes its kind. The stride
 engine takes hits, misses and prefetch hits from both lanes every cycle and
 never drops one. The stream and correlation engines take misses and prefetch
 hits and the spatial engine takes all three, each through an 8-entry intake
-FIFO. An access that finds an engine's FIFO full is dropped for that engine
-and counted in its intake drops. The training port never stalls.
+FIFO. The training port never stalls.
+
+An access that the stride engine covers goes to no other engine. An access is
+covered when the stride engine takes it and its table update is a hit with
+``match`` true and a confidence after the update at or above the confidence
+threshold, which is the trigger condition of the stride section before
+distance, degree, run-ahead and level-0 sampling are applied. A covered access
+may therefore issue nothing. This keeps the stream, spatial and correlation
+engines from training on a loop that the stride engine already prefetches,
+where they would otherwise propose the lines that a struct stride skips. An
+access is never covered while the stride engine is disabled.
+
+An access presented in port cycle ``p`` is pushed into the intake FIFOs at the
+end of cycle ``p + 3``, lane 0 before lane 1, when it survived the filter, is
+not covered, is of a kind the engine takes and the engine was enabled for it
+(the enable in force for accesses presented in cycle ``p``). An access that
+finds the FIFO holding 8 accesses at that point is dropped for that engine and
+counted in its intake drops. An access that leaves the FIFO in the same cycle
+counts as gone. Each engine's section states when its accesses leave the FIFO
+and which settings they use. The earliest is cycle ``p + 4``.
 
 An engine is enabled when the global enable and its own enable are both set.
 Disabling an engine stops its training at once and empties its burst FIFO
@@ -312,11 +329,144 @@ tracker's region. A region-mode write changes the size of new trackers only.
 The engine takes an access from its intake FIFO in every cycle in which the
 FIFO is not empty, so the FIFO's timing is a function of the access sequence.
 An access presented in port cycle ``p`` leaves the FIFO in cycle ``c = max(p +
-2, c')``, where ``c'`` is one cycle after the access ahead of it left, and it
+4, c')``, where ``c'`` is one cycle after the access ahead of it left, and it
 uses the settings written before cycle ``c``. An access that leaves the FIFO
-while the engine is disabled is discarded. An access that finds the FIFO
-holding 8 accesses at the end of cycle ``p + 1`` is dropped, lane 0 before lane
-1, counting the access that leaves in that cycle as gone.
+while the engine is disabled is discarded.
+
+Spatial engine
+~~~~~~~~~~~~~~
+
+The spatial engine learns which lines of a 2 KiB region (32 lines) a program
+touches after a trigger access and replays that footprint when the same load
+triggers a new region. It takes hits, misses and prefetch hits. A line ``L``
+lies in region ``L[45:5]`` at offset ``o = L[4:0]``.
+
+The active generation table holds 64 entries, each with a valid bit, a region,
+the trigger's PC hash ``h`` (the 16-bit hash of the stride section), the
+trigger offset ``t`` and a 32-bit footprint. Replacement is LRU over the 64
+entries, and every access that matches or allocates an entry makes it the most
+recently used. Reset and flush clear every valid bit.
+
+The pattern history table has 2,048 entries of 39 bits (valid, a 6-bit tag and
+a 32-bit pattern) in a one-port SRAM. Its index and tag come from the trigger's
+PC hash and offset::
+
+    index = {h[5:0], t}          # 11 bits
+    tag   = h[11:6]
+
+Each access with line ``L`` is applied in FIFO order::
+
+    if an entry holds region(L):  set footprint bit o; done
+    entry = lowest invalid entry, else the LRU entry
+    if entry is valid:            write {1, tag, footprint} of the entry at its own index
+    entry = {1, region(L), h, t = o, footprint = bit o}
+    read the pattern history table at index(h, o)
+    if the read entry is valid and its tag matches: trigger with its pattern
+
+A generation therefore ends only when its entry is replaced, because the block
+never sees the L2's demand evictions. The read of an allocation sees every
+earlier write, including the one made by its own replacement.
+
+A trigger proposes the lines of the region whose pattern bit is set, other than
+the trigger's own offset ``t``, within distance ``D`` lines of the trigger and
+at most ``4 x G`` of them, with distance ``D`` and degree ``G`` from the
+engine's settings. The candidates are issued in order of their distance
+``|o - t|`` from the trigger, and on equal distance the higher offset first.
+Level-0 sampling applies as for the stride engine, to a trigger with at least
+one candidate. Every candidate carries confidence 2 and the trigger's page or
+region, which always contains it.
+
+The engine takes accesses from its intake FIFO in order, up to two a cycle.
+Two leave together unless both would allocate (the second's region is in the
+table after the first's update, or both only set bits). An access presented in
+port cycle ``p`` leaves in cycle ``c >= p + 4`` and uses the settings written
+before cycle ``c``. An access that leaves while the engine is disabled is
+discarded, and during the table sweep (see below) it is dropped and counted in
+the engine's intake drops. A discarded or dropped access allocates nothing.
+
+The pattern history table's port is shared by reads, writes and the sweep, with
+these timings:
+
+* The read of an allocation in cycle ``c`` uses the port in cycle ``c + 1``.
+* The write of a replaced generation enters a 4-entry write buffer at the end
+  of cycle ``c``. When the buffer then holds 5 writes, its oldest is dropped and
+  counted in the pattern write drops.
+* In every cycle in which no read uses the port, the buffer's oldest write is
+  written to the SRAM and leaves the buffer at the end of that cycle.
+* A read returns the newest buffered write with the same index, and otherwise
+  the SRAM's entry.
+
+The buffer timing is a function of the access sequence, so a dropped write is
+predicted exactly by a model that keeps the same buffer.
+
+Correlation engine
+~~~~~~~~~~~~~~~~~~
+
+The correlation engine records which miss followed which and replays the
+recorded successors when a miss repeats, as a pointer-chasing loop does. It
+takes misses and prefetch hits. Its successor table has 4,096 direct-mapped
+entries in a one-port SRAM, indexed by the 12-bit line hash of the pollution
+filter and tagged with line bits 23:12::
+
+    index(L) = L[11:0] ^ L[23:12] ^ L[35:24] ^ {2'b00, L[45:36]}
+    tag(L)   = L[23:12]
+
+An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
+``succ1`` with its own valid bit (the previous different successor). A
+64-entry history holds the lines of the last accesses the engine applied,
+newest first. Reset and flush empty the history.
+
+Each access with line ``M`` is applied in FIFO order, with distance ``D`` and
+degree ``G`` from the engine's settings::
+
+    # predict
+    e = entry(index(M))
+    if e.valid and e.tag == tag(M):
+        candidates: e.succ0, then e.succ1 when G >= 2, e.succ1 is valid
+                    and e.succ1 != e.succ0
+    # train
+    if the history holds at least D lines:
+        P = the line D places back in the history (D = 1 is the last one)
+        e = entry(index(P))
+        if e.valid and e.tag == tag(P):
+            if e.succ0 != M: e.succ1 = e.succ0; e.succ1.valid = 1; e.succ0 = M
+        else:
+            e = {valid, tag(P), succ0 = M, succ1 not valid}
+        write e at index(P)
+    push M into the history
+
+The prediction of an access sees the training writes of every earlier access,
+and its own training write comes after it. Degrees above 2 act as 2, because
+an entry holds two successors. Level-0 sampling applies as for the stride
+engine, to a prediction with at least one candidate. Candidates carry
+confidence 1 and are recorded lines, so they get no page or region check.
+
+An access needs two SRAM slots (read entry(M), write entry(P)) at distance 1,
+where entry(P) was read as P's own prediction, and three (read entry(M), read
+entry(P), write entry(P)) at larger distances. An access presented in port
+cycle ``p`` leaves the intake FIFO in cycle ``c = max(p + 4, c' + s')``, where
+``c'`` is the cycle in which the access ahead of it left and ``s'`` is 2 when
+that access was applied at distance 1, 3 when it was applied at a larger
+distance and 1 when it was discarded or dropped. It uses the settings written
+before cycle ``c``. An access that leaves while the engine is disabled is
+discarded, and during the table sweep it is dropped and counted in the
+engine's intake drops. A discarded or dropped access leaves the history as it
+was.
+
+Table sweep
+~~~~~~~~~~~
+
+The pattern history table and the successor table are not reset. A hardware
+sweep clears every entry, one a cycle, after reset and after a flush. The
+spatial sweep takes 2,048 cycles and the correlation sweep 4,096. After reset
+both sweeps run in cycles 0 to N - 1, where cycle 0 is the first cycle after
+reset. After a flush that acts in cycle ``f`` they run in cycles ``f`` to
+``f + N - 1``. The flush also clears the active generation table, empties the
+write buffer and the correlation history, and ends every access of the two
+engines that left its FIFO before cycle ``f``, so such an access writes
+nothing after the sweep. While its sweep runs, an engine drops every access
+that leaves its intake FIFO and counts it in its intake drops. ``STATUS`` bit
+8 is set while either sweep runs.
 
 Levels and settings
 ~~~~~~~~~~~~~~~~~~~
@@ -401,7 +551,7 @@ write, so an age limit of ``N`` ticks acts after between ``16(N-1)+1`` and
 ``16N`` cycles.
 
 Flush (command bit) empties the pending queue, the burst FIFOs, the candidate
-being checked and the recent-issue filter, and frees every in-flight entry
+being checked and the recent-issue filter, starts the table sweep, and frees every in-flight entry
 whose request the L2 has taken before the flush cycle. A loaded output register
 keeps its request and its entry, also when the L2 takes it in the flush cycle.
 Any later fill done for a freed line is spurious.
@@ -420,6 +570,7 @@ For each engine and epoch the controller counts, from port events:
 * ``I`` issued: requests with ``fill`` = 0 (L2) taken at the issue port.
 * ``U`` useful: first use and late merge events with the engine as source.
 * ``La`` late: late merge events with the engine as source.
+* ``X`` useless: evicted unused events with the engine as source.
 
 Globally it counts ``M``, demand accesses of kind miss, and ``P``, pollution
 hits. Issue and feedback events and the mesh load in cycles up to and
@@ -457,6 +608,10 @@ lateness, ``Tp`` pollution, ``S`` minimum samples)::
                                                           level + 1
     else:                                                 level
 
+Useless counts do not enter the rules. An evicted unused line already counts
+against accuracy, because it was issued and never became useful, and counting
+it again would punish an engine twice for one line.
+
 A level moves at most one step an epoch and stays within 0 to 4. An engine at
 level 0 that is accurate climbs even when it is not late, because at level 0
 it issues too little to be late. Static engines are counted but never moved.
@@ -467,6 +622,11 @@ front end stamps every access with a level generation, which changes at the
 16th access of every epoch except the first after reset, and an engine uses
 the levels of the access's generation. The design and the reference model
 therefore change level on the same access.
+
+The counts of the last completed epoch (``I``, ``U``, ``La`` and ``X`` of every
+engine, ``M``, ``P`` and the highest mesh load) are kept in the epoch registers
+and change together with ``LEVELS``, which then holds the levels that these
+counts produced. They read zero until the first epoch ends.
 
 Registers
 ---------
@@ -510,15 +670,13 @@ Global registers
    * - 0x004
      - ``HWCFG``
      - RO
-     - 3:0 engines present (``0x3``)
+     - 3:0 engines present (``0xF``)
    * - 0x008
      - ``CTRL``
      - RW
      - 0 global enable (1); 1 region mode, 0 4 KiB, 1 2 MiB (1); 7:4 engine
-       enables (stride 1, stream 0); 11:8 adaptive mode per engine (1 each).
-       Bits of absent engines read zero. The stream engine starts disabled
-       because, beside the stride engine, it proposes the lines that a struct
-       stride skips until the throttle lowers it.
+       enables (1 each); 11:8 adaptive mode per engine (1 each). Bits of
+       absent engines read zero.
    * - 0x00C
      - ``CMD``
      - WO, reads 0
@@ -527,8 +685,7 @@ Global registers
    * - 0x010
      - ``STATUS``
      - RO
-     - 5:0 in-flight entries; 8 sweep busy (0 in this version); 9 sticky
-       timeout
+     - 5:0 in-flight entries; 8 table sweep running; 9 sticky timeout
    * - 0x014
      - ``LEVELS``
      - RO
@@ -627,7 +784,8 @@ Engine ``e`` has counters at ``0x200 + 0x40 * e``.
      - evicted unused events
    * - +0x10
      - intake drops
-     - accesses dropped at a full intake FIFO (always 0 for stride)
+     - accesses dropped at a full intake FIFO or during the table sweep
+       (always 0 for stride)
    * - +0x14
      - burst drops
      - bursts dropped at a full burst FIFO
@@ -670,6 +828,44 @@ Global counters are at 0x300.
    * - +0x18
      - epochs
      - epochs ended
+   * - +0x1C
+     - pattern write drops
+     - pattern history writes dropped at a full write buffer
+
+Epoch registers
+~~~~~~~~~~~~~~~
+
+The counts of the last completed epoch are read-only, 24 bits wide in bits
+23:0, and change at each epoch end together with ``LEVELS``. Engine ``e`` has
+its block at ``0x400 + 0x10 * e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Contents
+   * - +0x0
+     - ``EPISSUED``
+     - ``I``, L2-fill requests taken at the issue port
+   * - +0x4
+     - ``EPUSEFUL``
+     - ``U``, first use and late merge events
+   * - +0x8
+     - ``EPLATE``
+     - ``La``, late merge events
+   * - +0xC
+     - ``EPUSELESS``
+     - ``X``, evicted unused events
+   * - 0x440
+     - ``EPMISS``
+     - ``M``, demand misses
+   * - 0x444
+     - ``EPPOLL``
+     - ``P``, pollution hits
+   * - 0x448
+     - ``EPMESH``
+     - 1:0 highest mesh load seen in the epoch
 
 Reset
 -----
@@ -677,8 +873,10 @@ Reset
 While ``rst_ni`` is low no port takes a transfer: training lanes and feedback
 events are ignored, ``issue_valid_o`` is low and ``PREADY`` is low. Every
 control field, valid bit, pointer, counter and setting returns to its reset
-value, levels return to 2, and the stride table, the filters, the queues and
-the in-flight table are empty. Table data is not reset and is qualified by
+value, levels return to 2, and the stride table, the stream trackers, the
+active generation table, the correlation history, the filters, the queues and
+the in-flight table are empty. The table sweep starts in the first cycle after
+reset. Table data is not reset and is qualified by
 valid bits. The first cycle after reset is the first whose closing rising edge
 sees ``rst_ni`` high. A training access or a feedback event presented in that
 cycle is taken, and ``PREADY`` is high in that cycle, so an APB access phase
@@ -724,6 +922,20 @@ Where requests meet
      - The status bit stays set
    * - Register write and its use in one cycle
      - The old value is used
+   * - Access covered by the stride engine
+     - It trains no other engine
+   * - Two spatial accesses to one region in a cycle
+     - The second sets its bit in the entry that the first found or allocated
+   * - Pattern write and pattern read to one index in consecutive cycles
+     - The read returns the write, from the buffer or from the SRAM
+   * - Allocation while the pattern write buffer is full
+     - The buffer's oldest write is dropped and counted, and the read sees
+       the rest
+   * - Correlation prediction and training on one index
+     - The access predicts first and trains after, and the next access sees
+       the training write
+   * - Flush while a table sweep runs
+     - The sweep starts again in the flush cycle
 
 Latency and throughput
 ----------------------

@@ -1,5 +1,6 @@
 rtl/apf_pkg.sv
 rtl/apf_fifo.sv
+rtl/apf_ram_1p.sv
 rtl/apf_burst.sv
 rtl/apf_train.sv
 rtl/apf_stride.sv

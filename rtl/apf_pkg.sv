@@ -52,6 +52,14 @@ package apf_pkg;
   localparam int unsigned StrideW = 22;  // signed byte stride, |stride| < 2 MiB
   localparam int unsigned AheadW = 7;  // run-ahead 0..64 strides
 
+  // SPATIAL AND CORRELATION
+  localparam int unsigned RegionLines = 32;  // 2 KiB spatial regions
+  localparam int unsigned RegionOffW = 5;
+  localparam int unsigned PatternTagW = 6;
+  localparam int unsigned CorrTagW = 12;
+  localparam logic [ConfW-1:0] SpatialConf = 2'd2;
+  localparam logic [ConfW-1:0] CorrConf = 2'd1;
+
   // COUNTERS
   localparam int unsigned CounterW = 32;
 
@@ -69,6 +77,7 @@ package apf_pkg;
     int unsigned StreamTrackers;
     int unsigned SpatialRegions;
     int unsigned PatternEntries;
+    int unsigned PatternBuffer;
     int unsigned CorrEntries;
     int unsigned CorrHistory;
   } cfg_t;
@@ -86,6 +95,7 @@ package apf_pkg;
       StreamTrackers: 32,
       SpatialRegions: 64,
       PatternEntries: 2048,
+      PatternBuffer: 4,
       CorrEntries: 4096,
       CorrHistory: 64
   };
@@ -238,11 +248,31 @@ package apf_pkg;
   } issue_events_t;
 
   typedef struct packed {
+    logic [1:0] sweep_drop;  // accesses dropped while the table sweep runs
+    logic       pattern_drop;  // pattern write dropped at a full buffer
+  } table_events_t;
+
+  typedef struct packed {
     logic [NumEngines-1:0] useful;
     logic [NumEngines-1:0] late;
     logic [NumEngines-1:0] useless;
     logic [1:0]            pollution_hit;
   } fb_events_t;
+
+  // LAST EPOCH
+  typedef struct packed {
+    logic [EpochCountW-1:0] issued;
+    logic [EpochCountW-1:0] useful;
+    logic [EpochCountW-1:0] late;
+    logic [EpochCountW-1:0] useless;
+  } epoch_engine_t;
+
+  typedef struct packed {
+    epoch_engine_t [NumEngines-1:0] engine;
+    logic [EpochCountW-1:0]         misses;
+    logic [EpochCountW-1:0]         pollution;
+    logic [MeshW-1:0]               mesh;
+  } epoch_stats_t;
 
   // HASHES
   function automatic logic [PcHashW-1:0] pc_hash(input logic [PcW-1:0] pc);

@@ -9,6 +9,13 @@ REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v -e '^\s*$$' -e '^\s*//' $(REPO_DIR)/rtl/apf.f))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
+export VERILOG_DEFINES = -DAPF_ASAP7
+
+# MACROS
+# The pattern history table is one fakeram7_2048x39 and the successor table
+# sixteen fakeram_256x128 tiles, chosen by the RAM wrapper.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 
 # SYNTHESIS
 export SYNTH_ARGS = -noabc

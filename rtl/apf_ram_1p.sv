@@ -1,0 +1,101 @@
+// One-port RAM with read data in the cycle after the read.
+module apf_ram_1p #(
+    parameter  int unsigned Depth = 2048,
+    parameter  int unsigned Width = 39,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+`ifdef APF_ASAP7
+  // ASAP7 MACROS
+  localparam int unsigned FlopBits = 4096;  // the flow's limit for an inferred memory
+  localparam int unsigned TileDepth = 256;
+  localparam int unsigned TileWidth = 128;
+
+  if (Depth * Width <= FlopBits) begin : g_flops
+    logic [Width-1:0] storage_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        storage_q[addr_i] <= wdata_i;
+      end
+      if (req_i && !we_i) begin
+        rdata_o <= storage_q[addr_i];
+      end
+    end
+  end else if (Depth == 2048 && Width <= 39) begin : g_pattern_macro
+    logic [38:0] read_word;
+
+    fakeram7_2048x39 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (39'(wdata_i)),
+        .rd_out (read_word)
+    );
+
+    assign rdata_o = read_word[Width-1:0];
+  end else if (Width <= TileWidth && Depth % TileDepth == 0) begin : g_tiles
+    localparam int unsigned Tiles = Depth / TileDepth;
+    localparam int unsigned RowW = $clog2(TileDepth);
+    localparam int unsigned TileW = (Tiles > 1) ? $clog2(Tiles) : 1;
+
+    logic [Tiles-1:0][TileWidth-1:0] read_word;
+    logic [TileW-1:0] tile;
+    logic [TileW-1:0] read_tile_q;
+
+    assign tile = (Tiles > 1) ? TileW'(addr_i >> RowW) : '0;
+
+    for (genvar k = 0; k < Tiles; k++) begin : g_tile
+      fakeram_256x128 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i && tile == TileW'(k)),
+          .we_in  (we_i),
+          .addr_in(addr_i[RowW-1:0]),
+          .wd_in  (TileWidth'(wdata_i)),
+          .rd_out (read_word[k])
+      );
+    end
+
+    // The tile of the last read picks the output, as the macros hold their data
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_tile_q <= tile;
+      end
+    end
+
+    assign rdata_o = read_word[read_tile_q][Width-1:0];
+  end else begin : g_no_macro
+    $error("apf_ram_1p has no ASAP7 mapping for this size");
+  end
+`else
+  // BEHAVIORAL MODEL
+  logic [Width-1:0] storage_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && we_i) begin
+      storage_q[addr_i] <= wdata_i;
+    end
+    if (req_i && !we_i) begin
+      rdata_o <= storage_q[addr_i];
+    end
+  end
+`endif
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_addr_range :
+  assert property (@(posedge clk_i) req_i |-> addr_i < AddrW'(Depth - 1) || addr_i == AddrW'(Depth - 1));
+
+  a_write_known :
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));
+`endif
+
+endmodule
