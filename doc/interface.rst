@@ -389,8 +389,8 @@ these timings:
 
 * The read of an allocation in cycle ``c`` uses the port in cycle ``c + 1``.
 * The write of a replaced generation enters a 4-entry write buffer at the end
-  of cycle ``c``. When the buffer then holds 5 writes, its oldest is dropped and
-  counted in the pattern write drops.
+  of cycle ``c``, after that cycle's drain below. When the buffer then holds 5
+  writes, its oldest is dropped and counted in the pattern write drops.
 * In every cycle in which no read uses the port, the buffer's oldest write is
   written to the SRAM and leaves the buffer at the end of that cycle.
 * A read returns the newest buffered write with the same index, and otherwise

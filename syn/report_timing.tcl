@@ -20,7 +20,7 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout} -digits 1
 
 # WORST PATH PER UNIT
-foreach unit {u_train u_stride u_issue u_feedback u_regs} {
+foreach unit {u_train u_stride u_stream u_spatial u_corr u_issue u_feedback u_regs} {
   sta::report_line "unit $unit"
   report_checks -path_delay max -to [get_pins $unit.*/D] -fields {fanout} -digits 1
 }
