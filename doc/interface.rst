@@ -465,7 +465,8 @@ reset. After a flush that acts in cycle ``f`` they run in cycles ``f`` to
 write buffer and the correlation history, and ends every access of the two
 engines that left its FIFO before cycle ``f``, so such an access writes
 nothing after the sweep. While its sweep runs, an engine drops every access
-that leaves its intake FIFO and counts it in its intake drops. ``STATUS`` bit
+that leaves its intake FIFO, also while the engine is disabled, and counts it in
+its intake drops. ``STATUS`` bit
 8 is set while either sweep runs.
 
 Levels and settings
@@ -626,7 +627,8 @@ therefore change level on the same access.
 The counts of the last completed epoch (``I``, ``U``, ``La`` and ``X`` of every
 engine, ``M``, ``P`` and the highest mesh load) are kept in the epoch registers
 and change together with ``LEVELS``, which then holds the levels that these
-counts produced. They read zero until the first epoch ends.
+counts produced. They read zero until the first epoch ends, and only reset
+clears them.
 
 Registers
 ---------
