@@ -189,27 +189,35 @@ never drops one. The stream and correlation engines take misses and prefetch
 hits and the spatial engine takes all three, each through an 8-entry intake
 FIFO. The training port never stalls.
 
-An access that the stride engine covers goes to no other engine. An access is
-covered when the stride engine takes it and its table update is a hit with
-``match`` true and a confidence after the update at or above the confidence
-threshold, which is the trigger condition of the stride section before
-distance, degree, run-ahead and level-0 sampling are applied. A covered access
-may therefore issue nothing. This keeps the stream, spatial and correlation
+An access that the stride engine covers goes to neither the stream nor the
+correlation engine, and reaches the spatial engine only as a footprint update.
+An access is covered when the stride engine takes it, its table update is a hit
+with ``match`` true and a confidence after the update at or above the
+confidence threshold (the trigger condition of the stride section before
+distance, degree, run-ahead and level-0 sampling are applied), and the
+magnitude of the stride after the update is less than the access's region size
+``R``. A covered access may therefore issue nothing. This keeps the other
 engines from training on a loop that the stride engine already prefetches,
-where they would otherwise propose the lines that a struct stride skips. An
-access is never covered while the stride engine is disabled.
+where they would otherwise propose the lines that a struct stride skips. A
+stride of at least ``R`` can never issue, so its accesses stay uncovered and
+the correlation engine can learn them. An access is never covered while the
+stride engine is disabled.
 
 An access presented in port cycle ``p`` is pushed into the intake FIFOs at the
-end of cycle ``p + 3``, lane 0 before lane 1, when it survived the filter, is
-not covered, is of a kind the engine takes and the engine was enabled for it
-(the enable in force for accesses presented in cycle ``p``). An access that
+end of cycle ``p + 3``, lane 0 before lane 1, when it survived the filter, is of
+a kind the engine takes, the engine was enabled for it (the enable in force for
+accesses presented in cycle ``p``) and it is not covered. The spatial engine
+also takes covered accesses, marked as such. An access that
 finds the FIFO holding 8 accesses at that point is dropped for that engine and
 counted in its intake drops. An access that leaves the FIFO in the same cycle
 counts as gone. Each engine's section states when its accesses leave the FIFO
 and which settings they use. The earliest is cycle ``p + 4``.
 
 An engine is enabled when the global enable and its own enable are both set.
-Disabling an engine stops its training at once and empties its burst FIFO
+Disabling an engine keeps its tables, including the spatial engine's write
+buffer, which goes on draining, and the correlation history. Candidates of an
+access that left its intake FIFO within 8 cycles before the disable may be
+issued or lost. Disabling an engine stops its training at once and empties its burst FIFO
 without counting. Candidates that have already reached the issue queue are
 still issued. The stride table keeps its contents while the engine is disabled.
 
@@ -376,13 +384,23 @@ Level-0 sampling applies as for the stride engine, to a trigger with at least
 one candidate. Every candidate carries confidence 2 and the trigger's page or
 region, which always contains it.
 
-The engine takes accesses from its intake FIFO in order, up to two a cycle.
-Two leave together unless both would allocate (the second's region is in the
-table after the first's update, or both only set bits). An access presented in
-port cycle ``p`` leaves in cycle ``c >= p + 4`` and uses the settings written
-before cycle ``c``. An access that leaves while the engine is disabled is
-discarded, and during the table sweep (see below) it is dropped and counted in
-the engine's intake drops. A discarded or dropped access allocates nothing.
+A covered access only sets its footprint bit. When an entry holds its region
+it sets the bit and makes the entry the most recently used, and otherwise it
+has no effect. It never allocates, ends a generation or triggers. A loop that
+the stride engine prefetches therefore adds to the footprints of the regions
+that its first accesses allocated, and starts no new generations.
+
+The engine takes the oldest access of its intake FIFO in every cycle in which
+the FIFO is not empty, and the second oldest in the same cycle unless both
+would allocate. The second would allocate when its region is not in the table
+after the first's update and it is not covered. An access presented in port
+cycle ``p`` leaves in cycle ``c = max(p + 4, c' + d)``, where ``c'`` is the
+cycle in which the access ahead of it left, and ``d`` is 0 when that access was
+the first of its cycle and the two may leave together, and 1 otherwise. It uses
+the settings written before cycle ``c``. An access that leaves while the engine
+is disabled is discarded, and during the table sweep (see below) it is dropped
+and counted in the engine's intake drops. A discarded or dropped access
+allocates nothing, so two of them leave together.
 
 The pattern history table's port is shared by reads, writes and the sweep, with
 these timings:
@@ -397,7 +415,10 @@ these timings:
   the SRAM's entry.
 
 The buffer timing is a function of the access sequence, so a dropped write is
-predicted exactly by a model that keeps the same buffer.
+predicted exactly by a model that keeps the same buffer. Writes drain only in
+cycles without a read, so the table keeps every generation only while
+allocations come at most one every two cycles on average. A burst of
+allocations at one a cycle drops all but the last four of its writes.
 
 Correlation engine
 ~~~~~~~~~~~~~~~~~~
@@ -761,9 +782,12 @@ Counters
 
 All counters are 32 bits, read-only, saturate at 2^32 - 1 and are cleared by
 reset and by the clear-counters command. An event reaches its counter within 4
-cycles of the port cycle that carries it, so a read returns every event
-presented at least 5 cycles earlier. The clear acts in the cycle after the CMD
-write, and an event presented within 4 cycles of it may or may not be counted.
+cycles of its event cycle, so a read returns every event whose event cycle is
+at least 5 cycles earlier. The event cycle is the port cycle that carries the
+event, except for intake drops during a table sweep and pattern write drops,
+whose event cycle is the cycle in which the access leaves its intake FIFO. The
+clear acts in the cycle after the CMD write, and an event whose event cycle is
+within 4 cycles of it may or may not be counted.
 Engine ``e`` has counters at ``0x200 + 0x40 * e``.
 
 .. list-table::
@@ -925,7 +949,13 @@ Where requests meet
    * - Register write and its use in one cycle
      - The old value is used
    * - Access covered by the stride engine
-     - It trains no other engine
+     - It trains neither the stream nor the correlation engine and only sets
+       a footprint bit in the spatial engine
+   * - Epoch end and a read of ``LEVELS`` or an epoch register
+     - A read within 8 cycles after the boundary cycle may return the old or
+       the new value. Software that reads several of them brackets the reads
+       with two reads of the epochs counter, which match when no epoch ended
+       in between
    * - Two spatial accesses to one region in a cycle
      - The second sets its bit in the entry that the first found or allocated
    * - Pattern write and pattern read to one index in consecutive cycles
