@@ -160,6 +160,7 @@ package apf_pkg;
     access_e          kind;
     logic             large_page;
     logic             gen;  // level generation stamp
+    logic             covered;  // the stride engine covers it
   } obs_t;
 
   typedef struct packed {
