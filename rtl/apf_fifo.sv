@@ -1,8 +1,9 @@
-// Flop FIFO that takes several pushes and gives one pop a cycle.
+// Flop FIFO that takes several pushes and shows its oldest entries for pops.
 module apf_fifo #(
     parameter type T = logic,
     parameter int unsigned Depth = 8,
     parameter int unsigned NumPush = 2,
+    parameter int unsigned NumPop = 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -17,9 +18,9 @@ module apf_fifo #(
     output logic [NumPush-1:0] accepted_o,
 
     // POP
-    output logic              valid_o,
-    output T                  data_o,
-    input  logic              pop_i,
+    output logic [ NumPop-1:0] valid_o,  // k-th oldest entry present
+    output T     [ NumPop-1:0] data_o,
+    input  logic [ NumPop-1:0] pop_i,    // pop k only together with every older one
     output logic [CountW-1:0] count_o
 );
 
@@ -29,6 +30,10 @@ module apf_fifo #(
 
   if (Depth < 1 || NumPush < 1) begin : g_bad_params
     $error("apf_fifo needs Depth and NumPush of at least 1");
+  end
+
+  if (NumPop < 1 || NumPop > 2 || NumPop > Depth) begin : g_bad_pop
+    $error("apf_fifo shows one or two entries, at most Depth");
   end
 
   function automatic logic [PtrW-1:0] next_slot(input logic [PtrW-1:0] slot);
@@ -41,27 +46,37 @@ module apf_fifo #(
   logic [PtrW-1:0] read_ptr_q;
   logic [CountW-1:0] count_q;
 
-  // SPACE CHECK
-  // Pushes are taken in port order while space remains, and a pop of the same
-  // cycle counts as space. Both outcomes are formed from the count alone, so
-  // pop_i only drives the final select.
-  logic pop_taken;
-  logic [NumPush-1:0] fits_plain;
-  logic [NumPush-1:0] fits_with_pop;
+  // POP COUNT
+  logic [NumPop-1:0] pop_taken;
+  logic [CountW-1:0] num_popped;
 
-  assign pop_taken = pop_i && valid_o;
+  assign pop_taken = pop_i & valid_o;
+
+  always_comb begin
+    num_popped = '0;
+    for (int k = 0; k < NumPop; k++) begin
+      num_popped = num_popped + CountW'(pop_taken[k]);
+    end
+  end
+
+  // SPACE CHECK
+  // Pushes are taken in port order while space remains, and pops of the same
+  // cycle count as space. Every outcome is formed from the count alone, so the
+  // pops only drive the final select.
+  logic [NumPop:0][NumPush-1:0] fits;
 
   always_comb begin
     logic [CountW:0] used;
     used = {1'b0, count_q};
     for (int k = 0; k < NumPush; k++) begin
-      fits_plain[k]    = used < DepthCount;
-      fits_with_pop[k] = used <= DepthCount;
-      used             = used + {{CountW{1'b0}}, push_i[k]};
+      for (int n = 0; n <= NumPop; n++) begin
+        fits[n][k] = used < DepthCount + (CountW + 1)'(n);
+      end
+      used = used + {{CountW{1'b0}}, push_i[k]};
     end
   end
 
-  assign accepted_o = push_i & (pop_taken ? fits_with_pop : fits_plain);
+  assign accepted_o = push_i & fits[num_popped];
 
   // WRITE SLOTS
   logic [NumPush-1:0][PtrW-1:0] slot;
@@ -94,6 +109,17 @@ module apf_fifo #(
   end
 
   // POINTERS AND COUNT
+  logic [PtrW-1:0] read_ptr_d;
+
+  always_comb begin
+    read_ptr_d = read_ptr_q;
+    for (int k = 0; k < NumPop; k++) begin
+      if (pop_taken[k]) begin
+        read_ptr_d = next_slot(read_ptr_d);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
@@ -101,21 +127,33 @@ module apf_fifo #(
       count_q     <= '0;
     end else begin
       write_ptr_q <= write_ptr_d;
-      if (pop_taken) begin
-        read_ptr_q <= next_slot(read_ptr_q);
-      end
-      count_q <= count_q + num_accepted - CountW'(pop_taken);
+      read_ptr_q  <= read_ptr_d;
+      count_q     <= count_q + num_accepted - num_popped;
     end
   end
 
-  assign valid_o = count_q != '0;
-  assign data_o  = storage_q[read_ptr_q];
+  // OLDEST ENTRIES
+  always_comb begin
+    logic [PtrW-1:0] position;
+    position = read_ptr_q;
+    for (int k = 0; k < NumPop; k++) begin
+      valid_o[k] = count_q > CountW'(k);
+      data_o[k]  = storage_q[position];
+      position   = next_slot(position);
+    end
+  end
+
   assign count_o = count_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_pop_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pop_i & ~valid_o) == '0);
+
+  for (genvar k = 1; k < NumPop; k++) begin : g_pop_order
+    a_pop_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[k] |-> pop_i[k-1]);
+  end
 
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, count_q} <= DepthCount);

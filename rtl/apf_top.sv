@@ -48,16 +48,23 @@ module apf_top
   burst_events_t [NumEngines-1:0] burst_events;
   issue_events_t issue_events;
   fb_events_t fb_events;
+  /* verilator lint_off UNUSEDSIGNAL */  // counted once the registers take them
+  table_events_t [NumEngines-1:0] table_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic spatial_sweep_busy;
+  logic corr_sweep_busy;
 
   // TRAINING FRONT END
   obs_t [NumLanes-1:0] lanes_s0;
   obs_t [NumLanes-1:0] stride_obs;
   logic [NumLanes-1:0] epoch_end;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the engines that join the block later
-  obs_t [NumEngines-1:0] intake;
-  logic [NumEngines-1:0] intake_valid;
+  obs_t [NumEngines-1:0][1:0] intake;
+  logic [NumEngines-1:0][1:0] intake_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NumEngines-1:0] intake_ready;
+  logic [NumEngines-1:0][1:0] intake_pop;
+  logic [NumLanes-1:0] covered;
+  logic stream_ready;
 
   apf_train #(
       .Cfg   (Cfg),
@@ -70,17 +77,18 @@ module apf_top
       .lanes_s0_o    (lanes_s0),
       .epoch_end_o   (epoch_end),
       .stride_obs_o  (stride_obs),
+      .covered_i     (covered),
       .intake_valid_o(intake_valid),
       .intake_o      (intake),
-      .intake_ready_i(intake_ready),
+      .intake_pop_i  (intake_pop),
       .events_o      (train_events)
   );
 
-  // The spatial and correlation engines are not in this block yet, so their
-  // intake FIFOs are never pushed and never popped.
-  assign intake_ready[EngStride]  = 1'b0;
-  assign intake_ready[EngSpatial] = 1'b0;
-  assign intake_ready[EngCorr]    = 1'b0;
+  // The stride engine's covered mark joins with its pipeline timing.
+  assign covered = '0;
+
+  assign intake_pop[EngStride] = '0;
+  assign intake_pop[EngStream] = {1'b0, stream_ready && intake_valid[EngStream][0]};
 
   // STRIDE ENGINE
   logic [NumEngines-1:0] cand_valid;
@@ -112,9 +120,9 @@ module apf_top
   ) u_stream (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .intake_valid_i(intake_valid[EngStream]),
-      .intake_i      (intake[EngStream]),
-      .intake_ready_o(intake_ready[EngStream]),
+      .intake_valid_i(intake_valid[EngStream][0]),
+      .intake_i      (intake[EngStream][0]),
+      .intake_ready_o(stream_ready),
       .settings_i    (settings),
       .cmd_i         (cmd),
       .level_i       (level),
@@ -125,12 +133,25 @@ module apf_top
       .events_o      (burst_events[EngStream])
   );
 
-  // ABSENT ENGINES
-  for (genvar e = int'(EngSpatial); e < NumEngines; e++) begin : g_absent
-    assign cand_valid[e]   = 1'b0;
-    assign cand[e]         = '0;
-    assign burst_events[e] = '0;
-  end
+  // The stride and stream engines keep no tables that sweep.
+  assign table_events[EngStride] = '0;
+  assign table_events[EngStream] = '0;
+
+  // SPATIAL ENGINE
+  assign intake_pop[EngSpatial] = '0;
+  assign cand_valid[EngSpatial] = 1'b0;
+  assign cand[EngSpatial] = '0;
+  assign burst_events[EngSpatial] = '0;
+  assign table_events[EngSpatial] = '0;
+  assign spatial_sweep_busy = 1'b0;
+
+  // CORRELATION ENGINE
+  assign intake_pop[EngCorr] = '0;
+  assign cand_valid[EngCorr] = 1'b0;
+  assign cand[EngCorr] = '0;
+  assign burst_events[EngCorr] = '0;
+  assign table_events[EngCorr] = '0;
+  assign corr_sweep_busy = 1'b0;
 
   // ISSUE QUEUE
   apf_issue #(
@@ -194,7 +215,7 @@ module apf_top
       .cmd_o           (cmd),
       .outstanding_i   (outstanding),
       .level_status_i  (level_status),
-      .sweep_busy_i    (1'b0),
+      .sweep_busy_i    (spatial_sweep_busy || corr_sweep_busy),
       .train_events_i  (train_events),
       .burst_events_i  (burst_events),
       .issue_events_i  (issue_events),

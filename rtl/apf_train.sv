@@ -25,11 +25,12 @@ module apf_train
     output obs_t [NumLanes-1:0] stride_obs_o,
 
     // INTAKE
-    output logic [NumEngines-1:0] intake_valid_o,
-    output obs_t [NumEngines-1:0] intake_o,
-    // The stride engine has no intake FIFO, so its ready bit is not read.
+    input  logic [  NumLanes-1:0]      covered_i,
+    output logic [NumEngines-1:0][1:0] intake_valid_o,  // k-th oldest entry of each FIFO
+    output obs_t [NumEngines-1:0][1:0] intake_o,
+    // The stride engine has no intake FIFO, so its pop bits are not read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [NumEngines-1:0] intake_ready_i,
+    input  logic [NumEngines-1:0][1:0] intake_pop_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output train_events_t events_o
@@ -253,8 +254,45 @@ module apf_train
 
   assign stride_obs_o = stride_q;
 
+  // INTAKE DECISION
+  // The push decision is taken with the enable in force for the access and
+  // then waits with the survivor for the stride engine's covered mark.
+  logic [NumEngines-1:0][NumLanes-1:0] decide;
+  logic [NumEngines-1:0][NumLanes-1:0] decide_s2_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the stride row stays zero
+  logic [NumEngines-1:0][NumLanes-1:0] decide_s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  obs_t [NumLanes-1:0] intake_s3_q;
+
+  assign decide[EngStride] = '0;
+
+  for (genvar e = 1; e < NumEngines; e++) begin : g_decide
+    for (genvar i = 0; i < NumLanes; i++) begin : g_lane
+      logic kind_taken;
+      assign kind_taken = (e == EngSpatial) ||
+          lanes_s0_o[i].kind == AccMiss || lanes_s0_o[i].kind == AccPfHit;
+      assign decide[e][i] = survive[i] && kind_taken && settings_i.engine[e].enable;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_s2_q <= '0;
+      decide_s3_q <= '0;
+      intake_s3_q <= '0;
+    end else begin
+      decide_s2_q <= decide;
+      decide_s3_q <= decide_s2_q;
+      for (int i = 0; i < NumLanes; i++) begin
+        if (decide_s2_q[EngStream][i] || decide_s2_q[EngSpatial][i] || decide_s2_q[EngCorr][i]) begin
+          intake_s3_q[i] <= stride_q[i];
+        end
+      end
+    end
+  end
+
   // INTAKE FIFOS
-  assign intake_valid_o[EngStride] = 1'b0;
+  assign intake_valid_o[EngStride] = '0;
   assign intake_o[EngStride] = '0;
   assign events_o.intake_drop[EngStride] = '0;
 
@@ -262,33 +300,29 @@ module apf_train
     logic [NumLanes-1:0] push;
     logic [NumLanes-1:0] accepted;
     logic [NumLanes-1:0] dropped;
-    logic head_valid;
-    obs_t head;
+    logic [1:0] head_valid;
+    obs_t [1:0] head;
     // Occupancy is not needed by the front end.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [IntakeCountW-1:0] count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    for (genvar i = 0; i < NumLanes; i++) begin : g_push
-      logic kind_taken;
-      assign kind_taken = (e == EngSpatial) ||
-          lanes_s0_o[i].kind == AccMiss || lanes_s0_o[i].kind == AccPfHit;
-      assign push[i] = survive[i] && kind_taken && settings_i.engine[e].enable;
-    end
+    assign push = decide_s3_q[e] & ~covered_i;
 
     apf_fifo #(
         .T      (obs_t),
         .Depth  (IntakeDepth),
-        .NumPush(NumLanes)
+        .NumPush(NumLanes),
+        .NumPop (2)
     ) u_fifo (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .push_i    (push),
-        .data_i    (lanes_s0_o),
+        .data_i    (intake_s3_q),
         .accepted_o(accepted),
         .valid_o   (head_valid),
         .data_o    (head),
-        .pop_i     (head_valid && intake_ready_i[e]),
+        .pop_i     (intake_pop_i[e]),
         .count_o   (count)
     );
 
@@ -296,8 +330,10 @@ module apf_train
     assign intake_valid_o[e] = head_valid;
 
     always_comb begin
-      intake_o[e]       = head;
-      intake_o[e].valid = head_valid;
+      intake_o[e] = head;
+      for (int k = 0; k < 2; k++) begin
+        intake_o[e][k].valid = head_valid[k];
+      end
     end
 
     assign events_o.intake_drop[e] = {1'b0, dropped[0]} + {1'b0, dropped[1]};
