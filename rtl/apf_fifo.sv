@@ -18,9 +18,9 @@ module apf_fifo #(
     output logic [NumPush-1:0] accepted_o,
 
     // POP
-    output logic [ NumPop-1:0] valid_o,  // k-th oldest entry present
-    output T     [ NumPop-1:0] data_o,
-    input  logic [ NumPop-1:0] pop_i,    // pop k only together with every older one
+    output logic [NumPop-1:0] valid_o,  // k-th oldest entry present
+    output T     [NumPop-1:0] data_o,
+    input  logic [NumPop-1:0] pop_i,    // pop k only together with every older one
     output logic [CountW-1:0] count_o
 );
 
