@@ -5,19 +5,20 @@ module apf_feedback
     parameter cfg_t Cfg = DefaultCfg,
     parameter type FeedbackT = feedback_t
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  obs_t       [  NumLanes-1:0]                             lanes_s0_i,
-    input  logic       [  NumLanes-1:0]                             epoch_end_i,
-    input  logic                                                    issue_fire_i,
-    input  engine_e                                                 issue_source_i,
-    input  fill_e                                                   issue_fill_i,
-    input  FeedbackT                                                feedback_i,
-    input  logic       [     MeshW-1:0]                             mesh_load_i,
-    input  settings_t                                               settings_i,
-    output logic       [           1:0][NumEngines-1:0][LevelW-1:0] level_o,
-    output logic       [NumEngines-1:0][    LevelW-1:0]             level_status_o,
-    output fb_events_t                                              events_o
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  obs_t         [  NumLanes-1:0]                             lanes_s0_i,
+    input  logic         [  NumLanes-1:0]                             epoch_end_i,
+    input  logic                                                      issue_fire_i,
+    input  engine_e                                                   issue_source_i,
+    input  fill_e                                                     issue_fill_i,
+    input  FeedbackT                                                  feedback_i,
+    input  logic         [     MeshW-1:0]                             mesh_load_i,
+    input  settings_t                                                 settings_i,
+    output logic         [           1:0][NumEngines-1:0][LevelW-1:0] level_o,
+    output logic         [NumEngines-1:0][    LevelW-1:0]             level_status_o,
+    output epoch_stats_t                                              epoch_stats_o,
+    output fb_events_t                                                events_o
 );
 
   localparam int unsigned ProductW = EpochCountW + FracW;
@@ -239,6 +240,7 @@ module apf_feedback
   // GLOBAL JUDGEMENT
   count_t snapshot_misses_q;
   count_t snapshot_hits_q;
+  logic [MeshW-1:0] snapshot_mesh_q;
   logic [LevelW-1:0] ceiling_q;
   product_t pollution_product_q;
   logic polluting_q;
@@ -247,6 +249,7 @@ module apf_feedback
     if (count_end_q) begin
       snapshot_misses_q <= misses_total;
       snapshot_hits_q <= hits_total;
+      snapshot_mesh_q <= mesh_high;
       ceiling_q <= mesh_ceiling_q[mesh_high];
     end
     if (snapshot_valid_q) begin
@@ -262,48 +265,58 @@ module apf_feedback
   logic [NumEngines-1:0] accurate;
   logic [NumEngines-1:0] inaccurate;
   logic [NumEngines-1:0] lagging;
+  epoch_engine_t [NumEngines-1:0] engine_stats;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     if (EnginesBuilt[e]) begin : g_present
       logic   issued_step_q;
       logic   useful_step_q;
       logic   late_step_q;
+      logic   useless_step_q;
       count_t issued_q;
       count_t useful_q;
       count_t late_q;
+      count_t useless_q;
       count_t issued_total;
       count_t useful_total;
       count_t late_total;
+      count_t useless_total;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           issued_step_q <= 1'b0;
           useful_step_q <= 1'b0;
-          late_step_q   <= 1'b0;
+          late_step_q <= 1'b0;
+          useless_step_q <= 1'b0;
         end else begin
           issued_step_q <= issue_l2_q && issue_source_q == engine_e'(e);
           useful_step_q <= useful[e];
-          late_step_q   <= late[e];
+          late_step_q <= late[e];
+          useless_step_q <= useless[e];
         end
       end
 
       assign issued_total = add_saturate(issued_q, LaneCountW'(issued_step_q));
       assign useful_total = add_saturate(useful_q, LaneCountW'(useful_step_q));
-      assign late_total   = add_saturate(late_q, LaneCountW'(late_step_q));
+      assign late_total = add_saturate(late_q, LaneCountW'(late_step_q));
+      assign useless_total = add_saturate(useless_q, LaneCountW'(useless_step_q));
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           issued_q <= '0;
           useful_q <= '0;
-          late_q   <= '0;
+          late_q <= '0;
+          useless_q <= '0;
         end else if (count_end_q) begin
           issued_q <= '0;
           useful_q <= '0;
-          late_q   <= '0;
+          late_q <= '0;
+          useless_q <= '0;
         end else begin
           issued_q <= issued_total;
           useful_q <= useful_total;
-          late_q   <= late_total;
+          late_q <= late_total;
+          useless_q <= useless_total;
         end
       end
 
@@ -311,6 +324,7 @@ module apf_feedback
       count_t snapshot_issued_q;
       count_t snapshot_useful_q;
       count_t snapshot_late_q;
+      count_t snapshot_useless_q;
       product_t high_product_q;
       product_t low_product_q;
       product_t late_product_q;
@@ -326,7 +340,8 @@ module apf_feedback
         if (count_end_q) begin
           snapshot_issued_q <= issued_total;
           snapshot_useful_q <= useful_total;
-          snapshot_late_q   <= late_total;
+          snapshot_late_q <= late_total;
+          snapshot_useless_q <= useless_total;
         end
         if (snapshot_valid_q) begin
           high_product_q <= ProductW'(accuracy_high_q) * ProductW'(snapshot_issued_q);
@@ -345,11 +360,28 @@ module apf_feedback
       assign accurate[e] = accurate_q;
       assign inaccurate[e] = inaccurate_q;
       assign lagging[e] = lagging_q;
+
+      // Last epoch, published with the levels it produced
+      epoch_engine_t stats_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          stats_q <= '0;
+        end else if (decide_valid_q) begin
+          stats_q.issued  <= snapshot_issued_q;
+          stats_q.useful  <= snapshot_useful_q;
+          stats_q.late    <= snapshot_late_q;
+          stats_q.useless <= snapshot_useless_q;
+        end
+      end
+
+      assign engine_stats[e] = stats_q;
     end else begin : g_absent
       assign sampled[e] = 1'b0;
       assign accurate[e] = 1'b0;
       assign inaccurate[e] = 1'b0;
       assign lagging[e] = 1'b0;
+      assign engine_stats[e] = '0;
     end
   end
 
@@ -392,8 +424,32 @@ module apf_feedback
     end
   end
 
+  // LAST EPOCH
+  count_t epoch_misses_q;
+  count_t epoch_hits_q;
+  logic [MeshW-1:0] epoch_mesh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_misses_q <= '0;
+      epoch_hits_q   <= '0;
+      epoch_mesh_q   <= '0;
+    end else if (decide_valid_q) begin
+      epoch_misses_q <= snapshot_misses_q;
+      epoch_hits_q   <= snapshot_hits_q;
+      epoch_mesh_q   <= snapshot_mesh_q;
+    end
+  end
+
   // OUTPUTS
   assign level_o = level_q;
+
+  always_comb begin
+    epoch_stats_o.engine    = engine_stats;
+    epoch_stats_o.misses    = epoch_misses_q;
+    epoch_stats_o.pollution = epoch_hits_q;
+    epoch_stats_o.mesh      = epoch_mesh_q;
+  end
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
@@ -457,9 +513,17 @@ module apf_feedback
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        count_end_q |=> g_engine[e].g_present.issued_q == '0 &&
                                        g_engine[e].g_present.useful_q == '0 &&
-                                       g_engine[e].g_present.late_q == '0);
+                                       g_engine[e].g_present.late_q == '0 &&
+                                       g_engine[e].g_present.useless_q == '0);
     end
   end
+
+  a_stats_with_levels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      epoch_stats_o
+  ) |-> $past(
+      decide_valid_q
+  ));
 
   a_global_counts_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,6 +40,9 @@ module apf_top
   cmd_t cmd;
   logic [OutstandW-1:0] outstanding;
   logic [NumEngines-1:0][LevelW-1:0] level_status;
+  /* verilator lint_off UNUSEDSIGNAL */  // mapped once the registers read it
+  epoch_stats_t epoch_stats;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0][NumEngines-1:0][LevelW-1:0] level;
   logic tick;
 
@@ -192,6 +195,7 @@ module apf_top
       .settings_i    (settings),
       .level_o       (level),
       .level_status_o(level_status),
+      .epoch_stats_o (epoch_stats),
       .events_o      (fb_events)
   );
 
