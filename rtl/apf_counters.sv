@@ -3,7 +3,7 @@ module apf_counters
   import apf_pkg::*;
 #(
     parameter int unsigned NumEngineCounters = 9,
-    parameter int unsigned NumGlobalCounters = 7
+    parameter int unsigned NumGlobalCounters = 8
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // the assertions also sample the reset
@@ -16,6 +16,7 @@ module apf_counters
     /* verilator lint_on UNUSEDSIGNAL */
     input issue_events_t issue_events_i,
     input fb_events_t fb_events_i,
+    input table_events_t [NumEngines-1:0] table_events_i,
     output logic [NumEngines-1:0][NumEngineCounters-1:0][CounterW-1:0] engine_count_o,
     output logic [NumGlobalCounters-1:0][CounterW-1:0] global_count_o
 );
@@ -51,6 +52,9 @@ module apf_counters
     global_increment[4] = IncW'(issue_events_i.timeout);
     global_increment[5] = IncW'(issue_events_i.queue_age_out);
     global_increment[6] = IncW'(train_events_i.epoch);
+    for (int e = 0; e < NumEngines; e++) begin
+      global_increment[7] += IncW'(table_events_i[e].pattern_drop);
+    end
   end
 
   // ENGINE COUNTERS
@@ -73,7 +77,7 @@ module apf_counters
         increment[1] = IncW'(fb_events_i.useful[e]);
         increment[2] = IncW'(fb_events_i.late[e]);
         increment[3] = IncW'(fb_events_i.useless[e]);
-        increment[4] = IncW'(train_events_i.intake_drop[e]);
+        increment[4] = IncW'(train_events_i.intake_drop[e]) + IncW'(table_events_i[e].sweep_drop);
         increment[5] = IncW'(burst_events_i[e].burst_drop);
         increment[6] = IncW'(burst_events_i[e].burst_age_out);
         increment[7] = IncW'(issue_events_i.queue_full_drop[e]);

@@ -30,14 +30,17 @@ module apf_regs
     input train_events_t train_events_i,
     input burst_events_t [NumEngines-1:0] burst_events_i,
     input issue_events_t issue_events_i,
-    input fb_events_t fb_events_i
+    input fb_events_t fb_events_i,
+    input table_events_t [NumEngines-1:0] table_events_i,
+    input epoch_stats_t epoch_stats_i
 );
 
   // MAP
   localparam logic [ApbDataW-1:0] IdValue = 32'h4150_4601;
   localparam int unsigned NumRows = NumLevels + 1;  // static row, then levels 0..4
   localparam int unsigned NumEngineCounters = 9;
-  localparam int unsigned NumGlobalCounters = 7;
+  localparam int unsigned NumGlobalCounters = 8;
+  localparam int unsigned NumEpochGlobals = 3;  // EPMISS, EPPOLL, EPMESH
 
   typedef enum logic [5:0] {
     RegId       = 6'h00,
@@ -56,12 +59,26 @@ module apf_regs
     RegStream   = 6'h0D
   } global_reg_e;
 
-  typedef enum logic [1:0] {
-    AreaGlobal        = 2'd0,
-    AreaEngine        = 2'd1,
-    AreaEngineCounter = 2'd2,
-    AreaGlobalCounter = 2'd3
+  typedef enum logic [2:0] {
+    AreaGlobal        = 3'd0,
+    AreaEngine        = 3'd1,
+    AreaEngineCounter = 3'd2,
+    AreaGlobalCounter = 3'd3,
+    AreaEpoch         = 3'd4
   } area_e;
+
+  typedef enum logic [1:0] {
+    EpIssued  = 2'd0,
+    EpUseful  = 2'd1,
+    EpLate    = 2'd2,
+    EpUseless = 2'd3
+  } epoch_reg_e;
+
+  typedef enum logic [1:0] {
+    EpMiss = 2'd0,
+    EpPoll = 2'd1,
+    EpMesh = 2'd2
+  } epoch_global_e;
 
   // RESET VALUES
   localparam level_row_t StaticReset = '{distance: 7'd16, degree: 4'd4, l2_fill: 1'b1};
@@ -94,52 +111,35 @@ module apf_regs
     return {15'd0, row.l2_fill, 4'd0, row.degree, 1'b0, row.distance};
   endfunction
 
-  // GLOBAL SETTINGS
-  typedef struct packed {
-    logic                           region_2m;
-    logic [OutstandW-1:0]           cap;
-    logic [ConfW-1:0]               l2_fill_threshold;
-    logic [SampleShiftW-1:0]        llc_sample;
-    logic [AgeW-1:0]                age_limit;
-    logic [AgeW-1:0]                inflight_timeout;
-    logic [EpochW-1:0]              epoch_length;
-    logic [FracW-1:0]               accuracy_high;
-    logic [FracW-1:0]               accuracy_low;
-    logic [FracW-1:0]               lateness;
-    logic [FracW-1:0]               pollution;
-    logic [MinSamplesW-1:0]         min_samples;
-    logic [SampleShiftW-1:0]        level0_shift;
-    logic [PollClearW-1:0]          poll_clear_interval;
-    logic [NumMesh-1:0][LevelW-1:0] mesh_ceiling;
-    logic [ConfW-1:0]               stride_conf_threshold;
-    logic [DistW-1:0]               stream_window;
-    logic [ConfW-1:0]               stream_confirmations;
-  } global_settings_t;
-
   // STATE
   logic global_enable_q;
   logic [NumEngines-1:0] engine_enable_q;  // CTRL bits, absent engines held at zero
-  logic [NumEngines-1:0] adaptive_q;
-  logic [NumEngines-1:0] active_q;  // global AND own enable
-  level_row_t [NumEngines-1:0][NumRows-1:0] rows_q;
   logic timeout_q;
   cmd_t cmd_q;
-  global_settings_t settings_q;
+  settings_t settings_q;
 
   // DECODE
   area_e area;
   logic [1:0] block_engine;
   logic [1:0] counter_engine;
+  logic [1:0] epoch_engine;
   logic [2:0] row_index;
   logic [3:0] counter_index;
   global_reg_e global_reg;
+  epoch_reg_e epoch_reg;
+  epoch_global_e epoch_global;
+  logic epoch_global_area;
 
-  assign area = area_e'(paddr_i[9:8]);
+  assign area = area_e'(paddr_i[10:8]);
   assign block_engine = paddr_i[6:5];
   assign counter_engine = paddr_i[7:6];
+  assign epoch_engine = paddr_i[5:4];
   assign row_index = paddr_i[4:2];
   assign counter_index = paddr_i[5:2];
   assign global_reg = global_reg_e'(paddr_i[7:2]);
+  assign epoch_reg = epoch_reg_e'(paddr_i[3:2]);
+  assign epoch_global = epoch_global_e'(paddr_i[3:2]);
+  assign epoch_global_area = paddr_i[7:4] == 4'h4;
 
   level_row_t write_row;
 
@@ -151,7 +151,7 @@ module apf_regs
 
   always_comb begin
     mapped = 1'b0;
-    if (paddr_i[1:0] == 2'b00 && paddr_i[11:10] == 2'b00) begin
+    if (paddr_i[1:0] == 2'b00 && !paddr_i[11]) begin
       unique case (area)
         AreaGlobal:
         mapped = !paddr_i[7] && (paddr_i[6:2] <= 5'(RegStride) ||
@@ -160,6 +160,9 @@ module apf_regs
         AreaEngineCounter:
         mapped = counter_index < 4'(NumEngineCounters) && EnginesBuilt[counter_engine];
         AreaGlobalCounter: mapped = paddr_i[7:2] < 6'(NumGlobalCounters);
+        AreaEpoch:
+        mapped = (paddr_i[7:6] == 2'b00 && EnginesBuilt[epoch_engine]) ||
+                 (epoch_global_area && paddr_i[3:2] < 2'(NumEpochGlobals));
         default: mapped = 1'b0;
       endcase
     end
@@ -220,14 +223,10 @@ module apf_regs
     if (!rst_ni) begin
       global_enable_q <= 1'b1;
       engine_enable_q <= EnginesBuilt & EnginesOnAtReset;
-      adaptive_q <= EnginesBuilt;
-      active_q <= EnginesBuilt & EnginesOnAtReset;
       settings_q.region_2m <= 1'b1;
     end else if (write_ctrl) begin
       global_enable_q <= pwdata_i[0];
       engine_enable_q <= pwdata_i[7:4] & EnginesBuilt;
-      adaptive_q <= pwdata_i[11:8] & EnginesBuilt;
-      active_q <= pwdata_i[7:4] & EnginesBuilt & {NumEngines{pwdata_i[0]}};
       settings_q.region_2m <= pwdata_i[1];
     end
   end
@@ -287,20 +286,50 @@ module apf_regs
     end
   end
 
-  // ENGINE ROWS
+  // ENGINE SETTINGS
+  // The enable in the settings is the engine's own CTRL bit ANDed with the global enable.
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     if (EnginesBuilt[e]) begin : g_present
-      for (genvar r = 0; r < NumRows; r++) begin : g_row
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          settings_q.engine[e].enable   <= EnginesOnAtReset[e];
+          settings_q.engine[e].adaptive <= 1'b1;
+        end else if (write_ctrl) begin
+          settings_q.engine[e].enable   <= pwdata_i[4+e] && pwdata_i[0];
+          settings_q.engine[e].adaptive <= pwdata_i[8+e];
+        end
+      end
+
+      logic write_block;
+
+      assign write_block = write && area == AreaEngine && block_engine == e;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          settings_q.engine[e].static_row <= RowReset[0];
+        end else if (write_block && row_index == '0) begin
+          settings_q.engine[e].static_row <= write_row;
+        end
+      end
+
+      for (genvar l = 0; l < NumLevels; l++) begin : g_level
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
-            rows_q[e][r] <= RowReset[r];
-          end else if (write && area == AreaEngine && block_engine == e && row_index == r) begin
-            rows_q[e][r] <= write_row;
+            settings_q.engine[e].rows[l] <= RowReset[l+1];
+          end else if (write_block && row_index == 3'(l + 1)) begin
+            settings_q.engine[e].rows[l] <= write_row;
           end
         end
       end
     end else begin : g_absent
-      assign rows_q[e] = RowReset;
+      always_comb begin
+        settings_q.engine[e].enable = 1'b0;
+        settings_q.engine[e].adaptive = 1'b0;
+        settings_q.engine[e].static_row = RowReset[0];
+        for (int l = 0; l < NumLevels; l++) begin
+          settings_q.engine[e].rows[l] = RowReset[l+1];
+        end
+      end
     end
   end
 
@@ -327,34 +356,7 @@ module apf_regs
   assign cmd_o = cmd_q;
 
   // SETTINGS
-  always_comb begin
-    settings_o.region_2m = settings_q.region_2m;
-    settings_o.cap = settings_q.cap;
-    settings_o.l2_fill_threshold = settings_q.l2_fill_threshold;
-    settings_o.llc_sample = settings_q.llc_sample;
-    settings_o.age_limit = settings_q.age_limit;
-    settings_o.inflight_timeout = settings_q.inflight_timeout;
-    settings_o.epoch_length = settings_q.epoch_length;
-    settings_o.accuracy_high = settings_q.accuracy_high;
-    settings_o.accuracy_low = settings_q.accuracy_low;
-    settings_o.lateness = settings_q.lateness;
-    settings_o.pollution = settings_q.pollution;
-    settings_o.min_samples = settings_q.min_samples;
-    settings_o.level0_shift = settings_q.level0_shift;
-    settings_o.poll_clear_interval = settings_q.poll_clear_interval;
-    settings_o.mesh_ceiling = settings_q.mesh_ceiling;
-    settings_o.stride_conf_threshold = settings_q.stride_conf_threshold;
-    settings_o.stream_window = settings_q.stream_window;
-    settings_o.stream_confirmations = settings_q.stream_confirmations;
-    for (int e = 0; e < NumEngines; e++) begin
-      settings_o.engine[e].enable = active_q[e];
-      settings_o.engine[e].adaptive = adaptive_q[e];
-      settings_o.engine[e].static_row = rows_q[e][0];
-      for (int l = 0; l < NumLevels; l++) begin
-        settings_o.engine[e].rows[l] = rows_q[e][l+1];
-      end
-    end
-  end
+  assign settings_o = settings_q;
 
   // COUNTERS
   logic [NumEngines-1:0][NumEngineCounters-1:0][CounterW-1:0] engine_count;
@@ -371,12 +373,14 @@ module apf_regs
       .burst_events_i(burst_events_i),
       .issue_events_i(issue_events_i),
       .fb_events_i   (fb_events_i),
+      .table_events_i(table_events_i),
       .engine_count_o(engine_count),
       .global_count_o(global_count)
   );
 
   // READ MUX
   logic [ApbDataW-1:0] levels_word;
+  logic [ApbDataW-1:0] ctrl_word;
 
   always_comb begin
     levels_word = '0;
@@ -386,16 +390,43 @@ module apf_regs
   end
 
   always_comb begin
+    ctrl_word = ApbDataW'({engine_enable_q, 2'b00, settings_q.region_2m, global_enable_q});
+    for (int e = 0; e < NumEngines; e++) begin
+      ctrl_word[8+e] = settings_q.engine[e].adaptive;
+    end
+  end
+
+  level_row_t engine_row;
+
+  always_comb begin
+    engine_row = settings_q.engine[block_engine].static_row;
+    for (int l = 0; l < NumLevels; l++) begin
+      if (row_index == 3'(l + 1)) engine_row = settings_q.engine[block_engine].rows[l];
+    end
+  end
+
+  epoch_engine_t epoch_engine_stats;
+  logic [EpochCountW-1:0] epoch_engine_word;
+
+  assign epoch_engine_stats = epoch_stats_i.engine[epoch_engine];
+
+  always_comb begin
+    unique case (epoch_reg)
+      EpIssued: epoch_engine_word = epoch_engine_stats.issued;
+      EpUseful: epoch_engine_word = epoch_engine_stats.useful;
+      EpLate:   epoch_engine_word = epoch_engine_stats.late;
+      default:  epoch_engine_word = epoch_engine_stats.useless;
+    endcase
+  end
+
+  always_comb begin
     read_data = '0;
     unique case (area)
       AreaGlobal: begin
         unique case (global_reg)
           RegId: read_data = IdValue;
           RegHwcfg: read_data = ApbDataW'(EnginesBuilt);
-          RegCtrl:
-          read_data = ApbDataW'({
-            adaptive_q, engine_enable_q, 2'b00, settings_q.region_2m, global_enable_q
-          });
+          RegCtrl: read_data = ctrl_word;
           RegStatus: read_data = ApbDataW'({timeout_q, sweep_busy_i, 2'b00, outstanding_i});
           RegLevels: read_data = levels_word;
           RegIssue:
@@ -431,7 +462,7 @@ module apf_regs
         endcase
       end
       AreaEngine: begin
-        if (row_index < 3'(NumRows)) read_data = word_of(rows_q[block_engine][row_index]);
+        if (row_index < 3'(NumRows)) read_data = word_of(engine_row);
       end
       AreaEngineCounter: begin
         if (counter_index < 4'(NumEngineCounters)) begin
@@ -440,6 +471,18 @@ module apf_regs
       end
       AreaGlobalCounter: begin
         if (paddr_i[7:2] < 6'(NumGlobalCounters)) read_data = global_count[paddr_i[7:2]];
+      end
+      AreaEpoch: begin
+        if (paddr_i[7:6] == 2'b00) begin
+          read_data = ApbDataW'(epoch_engine_word);
+        end else if (epoch_global_area) begin
+          unique case (epoch_global)
+            EpMiss:  read_data = ApbDataW'(epoch_stats_i.misses);
+            EpPoll:  read_data = ApbDataW'(epoch_stats_i.pollution);
+            EpMesh:  read_data = ApbDataW'(epoch_stats_i.mesh);
+            default: read_data = '0;
+          endcase
+        end
       end
       default: read_data = '0;
     endcase
@@ -465,8 +508,18 @@ module apf_regs
   ));
 
   a_absent_off :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((active_q | engine_enable_q | adaptive_q) & ~EnginesBuilt) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (engine_enable_q & ~EnginesBuilt) == '0);
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_enable_check
+    a_enable_and :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     settings_o.engine[e].enable == (engine_enable_q[e] && global_enable_q));
+
+    if (!EnginesBuilt[e]) begin : g_absent
+      a_absent_adaptive :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !settings_o.engine[e].adaptive);
+    end
+  end
 
   a_global_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -486,11 +539,19 @@ module apf_regs
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_row_check
     for (genvar r = 0; r < NumRows; r++) begin : g_row
+      level_row_t row;
+      if (r == 0) begin : g_static
+        assign row = settings_o.engine[e].static_row;
+      end else begin : g_level
+        assign row = settings_o.engine[e].rows[r-1];
+      end
+
       a_row_range :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       rows_q[e][r].distance >= 1 &&
-                       rows_q[e][r].distance <= DistW'(MaxDistance) &&
-                       rows_q[e][r].degree >= 1 && rows_q[e][r].degree <= DegW'(MaxDegree));
+                       row.distance >= 1 && row.distance <= DistW'(MaxDistance) &&
+                       row.degree >= 1 && row.degree <= DegW'(MaxDegree) && !$isunknown(
+          row
+      ));
     end
   end
 `endif

@@ -40,9 +40,7 @@ module apf_top
   cmd_t cmd;
   logic [OutstandW-1:0] outstanding;
   logic [NumEngines-1:0][LevelW-1:0] level_status;
-  /* verilator lint_off UNUSEDSIGNAL */  // mapped once the registers read it
   epoch_stats_t epoch_stats;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0][NumEngines-1:0][LevelW-1:0] level;
   logic tick;
 
@@ -51,9 +49,7 @@ module apf_top
   burst_events_t [NumEngines-1:0] burst_events;
   issue_events_t issue_events;
   fb_events_t fb_events;
-  /* verilator lint_off UNUSEDSIGNAL */  // counted once the registers take them
   table_events_t [NumEngines-1:0] table_events;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic spatial_sweep_busy;
   logic corr_sweep_busy;
 
@@ -94,10 +90,10 @@ module apf_top
   assign intake_pop[EngStream] = {1'b0, stream_ready && intake_valid[EngStream][0]};
 
   // STRIDE ENGINE
-  logic [NumEngines-1:0] cand_valid;
+  logic  [NumEngines-1:0] cand_valid;
   cand_t [NumEngines-1:0] cand;
   /* verilator lint_off UNUSEDSIGNAL */  // absent engines take no candidates
-  logic [NumEngines-1:0] cand_ready;
+  logic  [NumEngines-1:0] cand_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   apf_stride #(
@@ -203,41 +199,46 @@ module apf_top
   apf_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .prdata_o        (prdata_o),
-      .pready_o        (pready_o),
-      .pslverr_o       (pslverr_o),
-      .settings_o      (settings),
-      .cmd_o           (cmd),
-      .outstanding_i   (outstanding),
-      .level_status_i  (level_status),
-      .sweep_busy_i    (spatial_sweep_busy || corr_sweep_busy),
-      .train_events_i  (train_events),
-      .burst_events_i  (burst_events),
-      .issue_events_i  (issue_events),
-      .fb_events_i     (fb_events)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .settings_o    (settings),
+      .cmd_o         (cmd),
+      .outstanding_i (outstanding),
+      .level_status_i(level_status),
+      .sweep_busy_i  (spatial_sweep_busy || corr_sweep_busy),
+      .train_events_i(train_events),
+      .burst_events_i(burst_events),
+      .issue_events_i(issue_events),
+      .fb_events_i   (fb_events),
+      .table_events_i(table_events),
+      .epoch_stats_i (epoch_stats)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_issue_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(issue_o));
+                   issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(
+      issue_o
+  ));
 
   a_issue_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(issue_valid_o));
 
   a_apb_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   psel_i && penable_i |-> !$isunknown({pready_o, pslverr_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> !$isunknown(
+      {pready_o, pslverr_o}
+  ));
 
   a_absent_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -41,7 +41,7 @@ package apf_tb_pkg;
   localparam int unsigned RowStaticReset = 'h00010410;
 
   localparam int unsigned NumEngCounters = 9;
-  localparam int unsigned NumGlobalCounters = 7;
+  localparam int unsigned NumGlobalCounters = 8;
 
   // engine counter offsets within the engine block
   localparam int unsigned CntIssued = 'h00;
@@ -62,6 +62,13 @@ package apf_tb_pkg;
   localparam int unsigned CntTimeout = 'h310;
   localparam int unsigned CntQueueAgeOut = 'h314;
   localparam int unsigned CntEpoch = 'h318;
+  localparam int unsigned CntPatternDrop = 'h31C;
+
+  // epoch registers
+  localparam int unsigned EpEngineBase = 'h400;
+  localparam int unsigned EpMiss = 'h440;
+  localparam int unsigned EpPoll = 'h444;
+  localparam int unsigned EpMesh = 'h448;
 
   function automatic bit engine_built(int unsigned engine);
     return ((EnginesBuiltMask >> engine) & 1) != 0;

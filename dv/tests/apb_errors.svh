@@ -28,9 +28,11 @@ endtask
 
 task automatic test_apb_errors();
   int unsigned unmapped[$] = '{'h038, 'h0FC, 'h118, 'h11C, 'h138, 'h13C, 'h140, 'h17C, 'h180,
-                               'h1FC, 'h224, 'h23C, 'h264, 'h27C, 'h31C, 'h3FC, 'h400, 'hFFC};
+                               'h1FC, 'h224, 'h23C, 'h264, 'h27C, 'h320, 'h3FC, 'h44C, 'h47C,
+                               'h480, 'h4FC, 'h500, 'h7FC, 'h800, 'hFFC};
   int unsigned read_only[$] = '{RegId, RegHwcfg, RegStatus, RegLevels, cnt_eng(0, CntIssued),
-                                cnt_eng(0, CntQueueReplace), CntDemand, CntEpoch};
+                                cnt_eng(0, CntQueueReplace), CntDemand, CntEpoch, CntPatternDrop,
+                                EpEngineBase, EpEngineBase + 'hC, EpMiss, EpPoll, EpMesh};
   int unsigned row_value;
 
   // the stream block is mapped only with the stream engine
@@ -62,6 +64,14 @@ task automatic test_apb_errors();
       expect_read(cnt_eng(engine, 4 * index), 0, 0);
   end
   for (int index = 0; index < NumGlobalCounters; index++) expect_read(CntDemand + 4 * index, 0, 0);
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    for (int index = 0; index < 4; index++) begin
+      expect_read(EpEngineBase + 'h10 * engine + 4 * index, 0, !engine_built(engine));
+    end
+  end
+  expect_read(EpMiss, 0, 0);
+  expect_read(EpPoll, 0, 0);
+  expect_read(EpMesh, 0, 0);
 
   // UNMAPPED AND MISALIGNED
   foreach (unmapped[i]) begin
