@@ -2,6 +2,7 @@
 module apf_counters
   import apf_pkg::*;
 #(
+    parameter cfg_t Cfg = DefaultCfg,
     parameter int unsigned NumEngineCounters = 9,
     parameter int unsigned NumGlobalCounters = 8
 ) (
@@ -21,7 +22,15 @@ module apf_counters
     output logic [NumGlobalCounters-1:0][CounterW-1:0] global_count_o
 );
 
-  localparam int unsigned IncW = OutstandW;  // up to 48 timeouts a cycle
+  localparam int unsigned TimeoutW = $clog2(Cfg.InflightEntries + 1);
+  localparam int unsigned AgeOutCountW = $clog2(Cfg.PendingEntries + 1);
+  localparam int unsigned DropW = 3;  // intake and sweep drops, up to 4 a cycle
+  localparam int unsigned IncW = (TimeoutW > AgeOutCountW) ?
+      ((TimeoutW > DropW) ? TimeoutW : DropW) : ((AgeOutCountW > DropW) ? AgeOutCountW : DropW);
+
+  if (Cfg.InflightEntries > MaxInflight || Cfg.PendingEntries > MaxPending) begin : g_bad_tables
+    $error("apf_counters takes at most MaxInflight in-flight and MaxPending pending entries");
+  end
 
   function automatic logic [CounterW-1:0] saturating_add(input logic [CounterW-1:0] count,
                                                          input logic [IncW-1:0] increment);
@@ -116,7 +125,12 @@ module apf_counters
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_age_out_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_events_i.queue_age_out <= 5'd16);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_events_i.queue_age_out <= QueueAgeOutW'(Cfg.PendingEntries));
+
+  a_timeout_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_events_i.timeout <= OutstandW'(Cfg.InflightEntries));
 
   for (genvar c = 0; c < NumGlobalCounters; c++) begin : g_global_check
     a_clear :

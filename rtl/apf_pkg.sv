@@ -30,7 +30,11 @@ package apf_pkg;
 
   // ISSUE SIDE
   localparam int unsigned MaxInflight = 48;
-  localparam int unsigned OutstandW = 6;  // 0..48
+  // Issue-side widths cover the full-size tables. A smaller configuration drives the
+  // same fields and leaves their upper bits zero.
+  localparam int unsigned OutstandW = $clog2(MaxInflight + 1);  // 0..48
+  localparam int unsigned MaxPending = 16;
+  localparam int unsigned QueueAgeOutW = $clog2(MaxPending + 1);  // 0..16 entries a cycle
   localparam int unsigned TickCycles = 16;  // age and timeout granule
   localparam int unsigned TickW = 4;
   localparam int unsigned AgeW = 12;  // ages in ticks
@@ -242,7 +246,7 @@ package apf_pkg;
     logic [NumEngines-1:0] issued;  // handshakes by source
     logic [NumEngines-1:0] queue_full_drop;
     logic [NumEngines-1:0] queue_replace;
-    logic [4:0]            queue_age_out;  // entries aged out this cycle
+    logic [QueueAgeOutW-1:0] queue_age_out;  // entries aged out this cycle
     logic                  spurious;
     logic [OutstandW-1:0]  timeout;  // entries timed out this cycle
   } issue_events_t;

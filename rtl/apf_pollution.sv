@@ -15,11 +15,16 @@ module apf_pollution
     output logic [  NumLanes-1:0]            hit_o
 );
 
-  localparam int unsigned IndexW = $clog2(Cfg.PollutionBits);
+  localparam int unsigned HashW = $bits(line_hash('0));
+  localparam int unsigned IndexW = $clog2(Cfg.PollutionBits);  // low bits of the line hash
   localparam int unsigned RowW = IndexW / 2;
   localparam int unsigned ColumnW = IndexW - RowW;
   localparam int unsigned Rows = 2 ** RowW;
   localparam int unsigned Columns = 2 ** ColumnW;
+
+  if (Cfg.PollutionBits < 4 || IndexW > HashW || 2 ** IndexW != Cfg.PollutionBits) begin : g_bad_bits
+    $error("apf_pollution needs a power of two from 4 to 2^HashW bits");
+  end
 
   typedef logic [Rows-1:0] row_hot_t;
   typedef logic [Columns-1:0] column_hot_t;
@@ -123,12 +128,6 @@ module apf_pollution
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff reads the reset beside the async flops
-  initial begin
-    if (Cfg.PollutionBits < 4 || Cfg.PollutionBits > 4096 || 2 ** IndexW != Cfg.PollutionBits) begin
-      $fatal(1, "PollutionBits must be a power of two from 4 to 4096");
-    end
-  end
-
   a_hit_is_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (hit_o & ~miss_i) == '0);
 

@@ -2,9 +2,7 @@
 module apf_regs
   import apf_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */  // the register map does not depend on table sizes
     parameter cfg_t Cfg = DefaultCfg
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // the reset assertions also sample the reset
@@ -363,6 +361,7 @@ module apf_regs
   logic [NumGlobalCounters-1:0][CounterW-1:0] global_count;
 
   apf_counters #(
+      .Cfg              (Cfg),
       .NumEngineCounters(NumEngineCounters),
       .NumGlobalCounters(NumGlobalCounters)
   ) u_counters (
