@@ -259,9 +259,7 @@ module apf_train
   // then waits with the survivor for the stride engine's covered mark.
   logic [NumEngines-1:0][NumLanes-1:0] decide;
   logic [NumEngines-1:0][NumLanes-1:0] decide_s2_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the stride row stays zero
   logic [NumEngines-1:0][NumLanes-1:0] decide_s3_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   obs_t [NumLanes-1:0] intake_s3_q;
 
   assign decide[EngStride] = '0;
@@ -355,9 +353,30 @@ module apf_train
   a_one_epoch_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(epoch_end_o));
 
+  logic [NumLanes-1:0] decided;
+  logic [NumLanes-1:0] decided_s3;
+
+  always_comb begin
+    decided = '0;
+    decided_s3 = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      decided |= decide[e];
+      decided_s3 |= decide_s3_q[e];
+    end
+  end
+
   for (genvar i = 0; i < NumLanes; i++) begin : g_lane_checks
     a_epoch_end_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_end_o[i] |-> lanes_s0_o[i].valid);
+
+    a_intake_from_s0 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     decided[i] |-> ##2 decided_s3[i] &&
+                     intake_s3_q[i].addr == $past(
+        lanes_s0_o[i].addr, 2
+    ) && intake_s3_q[i].gen == $past(
+        lanes_s0_o[i].gen, 2
+    ));
 
     a_stride_from_s0 :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
