@@ -8,7 +8,7 @@
 #define APF_ENG_STREAM 1u
 #define APF_ENG_SPATIAL 2u
 #define APF_ENG_CORR 3u
-#define APF_ENGINES_BUILT 0x3u
+#define APF_ENGINES_BUILT 0xFu
 #define APF_ENGINE_PRESENT(e) ((APF_ENGINES_BUILT >> (e)) & 1u)
 #define APF_NUM_LEVELS 5u
 #define APF_LEVEL_MIN 0u
@@ -30,7 +30,7 @@
 #define APF_REG_FBCTL 0x028u
 #define APF_REG_MESHCEIL 0x02Cu
 #define APF_REG_STRIDE 0x030u
-#define APF_REG_STREAM 0x034u /* mapped only with the stream engine */
+#define APF_REG_STREAM 0x034u
 
 /* ENGINE REGISTERS */
 #define APF_REG_ENG_BASE(e) (0x100u + 0x20u * (e))
@@ -59,8 +59,23 @@
 #define APF_CNT_TIMEOUT (APF_CNT_GLOBAL_BASE + 0x10u)
 #define APF_CNT_QUEUE_AGE_OUT (APF_CNT_GLOBAL_BASE + 0x14u)
 #define APF_CNT_EPOCH (APF_CNT_GLOBAL_BASE + 0x18u)
-#define APF_NUM_GLOBAL_COUNTERS 7u
+#define APF_CNT_PATTERN_WRITE_DROP (APF_CNT_GLOBAL_BASE + 0x1Cu)
+#define APF_NUM_GLOBAL_COUNTERS 8u
 #define APF_CNT_MAX 0xFFFFFFFFu
+
+/* EPOCH REGISTERS, counts of the last completed epoch */
+#define APF_EP_ENG_BASE(e) (0x400u + 0x10u * (e))
+#define APF_EP_ISSUED(e) (APF_EP_ENG_BASE(e) + 0x0u)
+#define APF_EP_USEFUL(e) (APF_EP_ENG_BASE(e) + 0x4u)
+#define APF_EP_LATE(e) (APF_EP_ENG_BASE(e) + 0x8u)
+#define APF_EP_USELESS(e) (APF_EP_ENG_BASE(e) + 0xCu)
+#define APF_EP_MISS 0x440u
+#define APF_EP_POLL 0x444u
+#define APF_EP_MESH 0x448u
+#define APF_EP_COUNT_SHIFT 0u
+#define APF_EP_COUNT_MASK 0xFFFFFFu
+#define APF_EP_MESH_LOAD_SHIFT 0u
+#define APF_EP_MESH_LOAD_MASK 0x3u
 
 /* FIELD ACCESS */
 #define APF_GET(value, field) (((value) >> field##_SHIFT) & field##_MASK)
@@ -79,7 +94,7 @@
 #define APF_CTRL_REGION_2M_RESET 1u
 #define APF_CTRL_ENG_ENABLE_SHIFT 4u
 #define APF_CTRL_ENG_ENABLE_MASK 0xFu
-#define APF_CTRL_ENG_ENABLE_RESET 0x1u /* the stream engine starts disabled */
+#define APF_CTRL_ENG_ENABLE_RESET 0xFu
 #define APF_CTRL_ENG_ENABLE_BIT(e) (1u << (4u + (e)))
 #define APF_CTRL_ADAPTIVE_SHIFT 8u
 #define APF_CTRL_ADAPTIVE_MASK 0xFu
@@ -233,10 +248,10 @@
 
 /* REGISTER RESET VALUES */
 #define APF_HWCFG_RESET APF_ENGINES_BUILT
-#define APF_CTRL_RESET 0x00000313u
+#define APF_CTRL_RESET 0x00000FF3u
 #define APF_CMD_RESET 0x00000000u
 #define APF_STATUS_RESET 0x00000000u
-#define APF_LEVELS_RESET 0x00000022u
+#define APF_LEVELS_RESET 0x00002222u
 #define APF_ISSUE_RESET 0x00004130u
 #define APF_AGE_RESET 0x01000020u
 #define APF_EPOCH_RESET 0x00001000u
