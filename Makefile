@@ -28,9 +28,6 @@ model-test:
 	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
 	  -o $(BUILD)/model/test_model
 	$(BUILD)/model/test_model
-	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_MODEL_STREAM_PRESENT -Isw -Idv/model $(MODEL_SOURCES) \
-	  dv/model/test_model.c -o $(BUILD)/model/test_model_stream
-	$(BUILD)/model/test_model_stream
 
 unit: $(UNIT_TESTS:%=unit-%)
 

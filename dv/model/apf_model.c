@@ -104,6 +104,7 @@ void apf_model_reset(void) {
     m.level_active[e] = m.level[e];
   }
   m.last_event = cycle;
+  tables_reset();
   issue_reset();
 }
 
@@ -142,7 +143,6 @@ static int write_ctrl(uint32_t data) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     if (!was_enabled[e] || engine_enabled((int)e)) continue;
     issue_disable((int)e);
-    if (e == APF_ENG_STREAM) stream_disable();
   }
   return 0;
 }
@@ -156,6 +156,13 @@ static void write_cmd(uint32_t data) {
     m.pollution_hits = 0;
     m.spurious = 0;
     m.epochs = 0;
+    m.pattern_drops = 0;
+    if (EPOCH_REGS_CLEARED_BY_CMD) {
+      memset(m.epoch_engine, 0, sizeof m.epoch_engine);
+      m.epoch_misses = 0;
+      m.epoch_pollution = 0;
+      m.epoch_mesh = 0;
+    }
     m.counters_cleared = 1;
     m.counters_uncertain = m.cycle - m.last_counted <= COUNTER_LAG_CYCLES;
     m.clear_cycle = m.cycle;
@@ -165,7 +172,10 @@ static void write_cmd(uint32_t data) {
     m.timeout_certain = 0;
     m.timeout_clear_cycle = m.cycle;
   }
-  if (data & APF_CMD_FLUSH) issue_flush();
+  if (data & APF_CMD_FLUSH) {
+    issue_flush();
+    tables_flush_request();
+  }
 }
 
 static int write_issue(uint32_t data) {
@@ -314,6 +324,7 @@ static int counter_value(uint32_t addr, uint32_t *data) {
     case APF_CNT_POLLUTION_HIT: *data = m.pollution_hits; return 0;
     case APF_CNT_SPURIOUS: *data = m.spurious; return 0;
     case APF_CNT_EPOCH: *data = m.epochs; return 0;
+    case APF_CNT_PATTERN_WRITE_DROP: *data = m.pattern_drops; return 0;
     case APF_CNT_TIMEOUT:
     case APF_CNT_QUEUE_AGE_OUT: return 2;
     default: return 1;
@@ -325,6 +336,21 @@ static uint32_t levels_value(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
     if (ENGINE_PRESENT(e)) value |= ((uint32_t)m.level[e] & APF_LEVELS_ENG_MASK) << APF_LEVELS_ENG_SHIFT(e);
   return value;
+}
+
+// Epoch registers change together with LEVELS
+static int epoch_register(uint32_t addr, uint32_t *data) {
+  int mapped = 1;
+  if (addr == APF_EP_MISS) *data = m.epoch_misses;
+  else if (addr == APF_EP_POLL) *data = m.epoch_pollution;
+  else if (addr == APF_EP_MESH) *data = m.epoch_mesh;
+  else if (addr >= APF_EP_ENG_BASE(0) && addr < APF_EP_ENG_BASE(APF_NUM_ENGINES) &&
+           ENGINE_PRESENT((addr - APF_EP_ENG_BASE(0)) / 0x10u))
+    *data = m.epoch_engine[(addr - APF_EP_ENG_BASE(0)) / 0x10u][(addr & 0xFu) / 4u];
+  else mapped = 0;
+  if (!mapped) return 1;
+  if (m.boundary_seen && m.cycle - m.last_boundary <= LEVEL_SETTLE_CYCLES) return 2;
+  return 0;
 }
 
 static int read_register(uint32_t addr, uint32_t *data) {
@@ -364,6 +390,7 @@ static int read_register(uint32_t addr, uint32_t *data) {
       }
     }
   }
+  if (addr >= APF_EP_ENG_BASE(0) && addr <= APF_EP_MESH) return epoch_register(addr, data);
   return counter_read(addr, data);
 }
 
@@ -435,10 +462,6 @@ static void epoch_access(int miss, int pollution_hit) {
 }
 
 // STRIDE ENGINE
-static uint32_t pc_hash(uint64_t pc) {
-  return (uint32_t)(((pc >> 2) ^ (pc >> 18) ^ (pc >> 34) ^ (pc >> 50)) & 0xFFFF);
-}
-
 static int plru_victim(int set) {
   int n = 1;
   for (int i = 0; i < 3; i++) n = 2 * n + ((m.plru[set] >> n) & 1);
@@ -503,8 +526,8 @@ static void stride_trigger(stride_entry_t *entry, uint64_t addr, int region_shif
   entry->ahead += count;
 }
 
-static void stride_access(uint64_t pc, uint64_t addr, int large_page) {
-  uint32_t hash = pc_hash(pc);
+// Returns 1 when the access is covered: a hit that matches at the confidence threshold
+static int stride_access(uint32_t hash, uint64_t addr, int large_page) {
   int set = (int)(hash & (STRIDE_SETS - 1));
   uint32_t tag = hash >> 5;
   stride_entry_t *ways = m.table[set];
@@ -521,12 +544,12 @@ static void stride_access(uint64_t pc, uint64_t addr, int large_page) {
     stride_entry_t fresh = {1, tag, a24, 0, 0, 0};
     ways[way] = fresh;
     plru_touch(set, way);
-    return;
+    return 0;
   }
   plru_touch(set, way);
 
   stride_entry_t *entry = &ways[way];
-  if ((a24 >> 6) == (entry->last >> 6)) return;
+  if ((a24 >> 6) == (entry->last >> 6)) return 0;
 
   // Stride match, with the sub-line rule
   int32_t delta = sign_extend24(a24 - entry->last);
@@ -539,7 +562,7 @@ static void stride_access(uint64_t pc, uint64_t addr, int large_page) {
     entry->conf = 0;
     entry->ahead = 0;
     entry->last = a24;
-    return;
+    return 0;
   }
 
   int region_shift = (APF_GET(m.ctrl, APF_CTRL_REGION_2M) && large_page) ? 21 : 12;
@@ -547,7 +570,9 @@ static void stride_access(uint64_t pc, uint64_t addr, int large_page) {
   if (entry->ahead > 0) entry->ahead--;
   if ((a24 >> region_shift) != (entry->last >> region_shift)) entry->ahead = 0;
   entry->last = a24;
-  if ((uint32_t)entry->conf >= m.stride_cfg) stride_trigger(entry, addr, region_shift);
+  if ((uint32_t)entry->conf < m.stride_cfg) return 0;
+  stride_trigger(entry, addr, region_shift);
+  return 1;
 }
 
 void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page) {
@@ -568,8 +593,16 @@ void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_p
     counter_add(&m.filtered);
     return;
   }
-  if (engine_enabled(APF_ENG_STRIDE)) stride_access(pc, addr & ((1ull << 52) - 1), large_page);
-  if ((kind == 1 || kind == 2) && engine_enabled(APF_ENG_STREAM)) stream_intake(line, large_page);
+  uint32_t hash = pc_hash(pc);
+  int covered = 0;
+  if (engine_enabled(APF_ENG_STRIDE)) covered = stride_access(hash, addr & ((1ull << 52) - 1), large_page);
+  if (covered) return;
+
+  // Intake FIFOs, with the enables of this cycle
+  int miss_kind = kind == 1 || kind == 2;
+  if (miss_kind && engine_enabled(APF_ENG_STREAM)) intake_stage(APF_ENG_STREAM, line, hash, large_page);
+  if (engine_enabled(APF_ENG_SPATIAL)) intake_stage(APF_ENG_SPATIAL, line, hash, large_page);
+  if (miss_kind && engine_enabled(APF_ENG_CORR)) intake_stage(APF_ENG_CORR, line, hash, large_page);
 }
 
 // FEEDBACK CONTROLLER
@@ -604,9 +637,21 @@ static void epoch_end(void) {
     if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
   counter_add(&m.epochs);
 
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    if (!ENGINE_PRESENT(e)) continue;
+    m.epoch_engine[e][EP_ISSUED] = m.issued[e];
+    m.epoch_engine[e][EP_USEFUL] = m.useful[e];
+    m.epoch_engine[e][EP_LATE] = m.late[e];
+    m.epoch_engine[e][EP_USELESS] = m.useless[e];
+  }
+  m.epoch_misses = m.misses;
+  m.epoch_pollution = m.pollution;
+  m.epoch_mesh = (uint32_t)m.mesh_max;
+
   memset(m.issued, 0, sizeof m.issued);
   memset(m.useful, 0, sizeof m.useful);
   memset(m.late, 0, sizeof m.late);
+  memset(m.useless, 0, sizeof m.useless);
   m.misses = m.next_misses;
   m.pollution = m.next_pollution;
   m.next_misses = 0;
@@ -644,6 +689,7 @@ void apf_model_feedback(int kind, uint64_t line, int source, int victim_valid, u
       break;
     default:
       if (present) counter_add(&counters[ENG_USELESS]);
+      epoch_add(&m.useless[engine]);
       break;
   }
 }
@@ -662,12 +708,16 @@ void apf_model_end_cycle(void) {
   }
   m.boundary = 0;
 
+  intake_push();
   issue_end_cycle();
   m.counters_cleared = 0;
   m.cycle++;
 
-  // The stream engine takes its settings before the writes of the new cycle
+  // The engines take their settings before the writes of the new cycle
+  tables_cycle();
   stream_pop();
+  spatial_cycle();
+  corr_pop();
 }
 
 // QUERIES

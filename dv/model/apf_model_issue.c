@@ -617,9 +617,16 @@ int status_read(uint32_t *data) {
   *data = ((uint32_t)m.inflight_count & APF_STATUS_INFLIGHT_MASK) << APF_STATUS_INFLIGHT_SHIFT;
   if (m.timeout_certain) *data |= 1u << APF_STATUS_TIMEOUT_SHIFT;
 
+  // Table sweep, unchecked next to its start and end
+  uint64_t sweep_end = m.sweep_end[APF_ENG_SPATIAL];
+  if (m.sweep_end[APF_ENG_CORR] > sweep_end) sweep_end = m.sweep_end[APF_ENG_CORR];
+  if (m.cycle < sweep_end) *data |= 1u << APF_STATUS_SWEEP_BUSY_SHIFT;
+  int sweep_edge = m.table_flush_pending || m.cycle <= m.sweep_start + SWEEP_STATUS_SLACK_CYCLES ||
+                   (m.cycle + SWEEP_STATUS_SLACK_CYCLES >= sweep_end && m.cycle <= sweep_end + SWEEP_STATUS_SLACK_CYCLES);
+
   int quiet = m.cycle - m.last_event >= QUIET_CYCLES;
   int settled = m.exact ? m.prediction_firm == 0 : m.unexplained == 0;
-  if (!quiet || !settled) return 2;
+  if (!quiet || !settled || sweep_edge) return 2;
   if (m.timeout_possible && !m.timeout_certain) return 2;
   return 0;
 }

@@ -6,17 +6,11 @@
 #include "apf_regs.h"
 
 // ENGINES
-// Defining APF_MODEL_STREAM_PRESENT adds the stream engine to the engines of
-// apf_regs.h, so the model can be checked before the stream RTL is built.
-#ifdef APF_MODEL_STREAM_PRESENT
-#define MODEL_ENGINES (APF_ENGINES_BUILT | (1u << APF_ENG_STREAM))
-#else
 #define MODEL_ENGINES APF_ENGINES_BUILT
-#endif
-#define ENGINE_PRESENT(e) ((MODEL_ENGINES >> (e)) & 1u)
+#define ENGINE_PRESENT(e) APF_ENGINE_PRESENT(e)
 #define ENGINE_COUNT                                                           \
   (ENGINE_PRESENT(0u) + ENGINE_PRESENT(1u) + ENGINE_PRESENT(2u) + ENGINE_PRESENT(3u))
-#define MODEL_CTRL_RESET (APF_CTRL_RESET | (MODEL_ENGINES << APF_CTRL_ADAPTIVE_SHIFT))
+#define MODEL_CTRL_RESET APF_CTRL_RESET
 
 // SIZES
 #define LINE_MASK ((1ull << 46) - 1)
@@ -35,7 +29,18 @@
 #define STREAM_TRACKERS 32
 #define INTAKE_DEPTH 8
 #define INTAKE_SLOTS 16
+#define INTAKE_PUSH_CYCLES 3  // pushed at the end of p + 3
 #define CONF_MAX 3
+#define SPATIAL_ENTRIES 64
+#define REGION_LINES 32
+#define PATTERN_ENTRIES 2048
+#define PATTERN_BUFFER 4
+#define SPATIAL_CONF 2
+#define CORR_ENTRIES 4096
+#define CORR_HISTORY 64
+#define CORR_CONF 1
+#define SPATIAL_SWEEP_CYCLES 2048
+#define CORR_SWEEP_CYCLES 4096
 
 // MODEL CHOICES
 // Readings of open points and timing bounds, one switch each
@@ -57,12 +62,25 @@
 // Stream engine readings
 #define STREAM_REGION_AT_POP 1          // region mode taken with the other settings at the pop
 #define STREAM_POP_CHECKS_ENABLE 1      // an access popped while the engine is disabled is discarded
-#define STREAM_DISABLE_EMPTIES_INTAKE 0 // 1 empties the intake FIFO when the engine is disabled
 #define STREAM_ALLOC_CLEARS_ACTIVE 1    // a reallocated tracker starts inactive
 #define STREAM_ACTIVE_STICKY 1          // 0 clears active when conf falls below a raised C
 
+// Spatial engine readings
+#define SPATIAL_PAIR_UNLESS_BOTH_ALLOCATE 1  // 0 pairs only when the second sets a bit
+
+// Correlation engine readings
+#define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
+
+// Table sweep and epoch readings
+#define SWEEP_DROPS_DISABLED_ACCESS 1  // during the sweep a disabled engine's access is counted too
+#define SWEEP_STATUS_SLACK_CYCLES 2    // STATUS bit 8 is not checked this close to a sweep edge
+#define EPOCH_REGS_CLEARED_BY_CMD 0    // the clear-counters command leaves the epoch registers
+
 // ENGINE COUNTER SLOTS
 enum { ENG_ISSUED, ENG_USEFUL, ENG_LATE, ENG_USELESS, ENG_INTAKE_DROP, ENG_SLOTS };
+
+// EPOCH REGISTER SLOTS
+enum { EP_ISSUED, EP_USEFUL, EP_LATE, EP_USELESS, EP_SLOTS };
 
 // PREDICTION STATES
 enum { PRED_FIRM, PRED_OPTIONAL, PRED_CONDITIONAL, PRED_FLUSHED, PRED_DEAD };
@@ -90,11 +108,51 @@ typedef struct {
 
 typedef struct {
   uint64_t line;
-  uint64_t leave;
+  uint64_t presented;  // port cycle
+  uint32_t hash;       // PC hash
   uint8_t large_page;
   uint8_t region_2m;  // region mode when the access was presented
   uint8_t level;
 } intake_t;
+
+// Accesses wait in the front end until the push at the end of p + 3
+typedef struct {
+  intake_t staged[INTAKE_SLOTS];
+  int staged_head;
+  int staged_count;
+  intake_t slot[INTAKE_SLOTS];
+  int head;
+  int count;
+  uint64_t next_leave;
+} intake_fifo_t;
+
+typedef struct {
+  int valid;
+  uint64_t region;  // line >> 5
+  uint32_t hash;
+  int trigger;
+  uint32_t footprint;
+  uint64_t used;
+} generation_t;
+
+typedef struct {
+  int valid;
+  uint32_t tag;
+  uint32_t pattern;
+} pattern_t;
+
+typedef struct {
+  uint32_t index;
+  pattern_t entry;
+} pattern_write_t;
+
+typedef struct {
+  int valid;
+  uint32_t tag;
+  uint64_t succ0;
+  uint64_t succ1;
+  int succ1_valid;
+} successor_t;
 
 typedef struct {
   uint64_t line;
@@ -163,6 +221,7 @@ typedef struct {
   uint32_t pollution_hits;
   uint32_t spurious;
   uint32_t epochs;
+  uint32_t pattern_drops;
   int counters_cleared;
   int counters_uncertain;  // events met a clear inside the counter lag
   uint64_t clear_cycle;
@@ -178,13 +237,31 @@ typedef struct {
   uint8_t plru[STRIDE_SETS];
   uint32_t sample_counter[APF_NUM_ENGINES];
 
+  // INTAKE FIFOS, INDEXED BY ENGINE
+  intake_fifo_t intake[APF_NUM_ENGINES];
+
   // STREAM ENGINE
   tracker_t tracker[STREAM_TRACKERS];
   uint64_t tracker_clock;
-  intake_t intake[INTAKE_SLOTS];
-  int intake_head;
-  int intake_count;
-  uint64_t intake_last_leave;
+
+  // SPATIAL ENGINE
+  generation_t generation[SPATIAL_ENTRIES];
+  uint64_t generation_clock;
+  pattern_t pattern[PATTERN_ENTRIES];
+  pattern_write_t pattern_buffer[PATTERN_BUFFER + 1];
+  int pattern_buffered;
+  int pattern_read_pending;  // an allocation of the last cycle reads the port now
+
+  // CORRELATION ENGINE
+  successor_t successor[CORR_ENTRIES];
+  uint64_t corr_history[CORR_HISTORY];
+  int corr_history_count;
+
+  // TABLE SWEEP
+  uint64_t sweep_start;
+  uint64_t sweep_end[APF_NUM_ENGINES];
+  int table_flush_pending;
+  uint64_t table_flush_cycle;
 
   // EPOCHS AND LEVELS
   uint32_t epoch_accesses;
@@ -195,6 +272,7 @@ typedef struct {
   uint32_t issued[APF_NUM_ENGINES];
   uint32_t useful[APF_NUM_ENGINES];
   uint32_t late[APF_NUM_ENGINES];
+  uint32_t useless[APF_NUM_ENGINES];
   uint32_t misses;
   uint32_t pollution;
   uint32_t next_misses;
@@ -202,6 +280,10 @@ typedef struct {
   int mesh_max;
   int level[APF_NUM_ENGINES];
   int level_active[APF_NUM_ENGINES];
+  uint32_t epoch_engine[APF_NUM_ENGINES][EP_SLOTS];  // last completed epoch
+  uint32_t epoch_misses;
+  uint32_t epoch_pollution;
+  uint32_t epoch_mesh;
 
   // POLLUTION FILTER
   uint64_t pollution_bits[POLLUTION_WORDS];
@@ -284,9 +366,24 @@ void prediction_add(uint64_t line, int source, int conf, int fill);
 void fill_done(uint64_t line);
 int status_read(uint32_t *data);
 
-// STREAM ENGINE
-void stream_intake(uint64_t line, int large_page);
+// INTAKE FIFOS AND TABLE SWEEP
+uint32_t pc_hash(uint64_t pc);
+void intake_stage(int engine, uint64_t line, uint32_t hash, int large_page);
+void intake_push(void);
+int intake_ready(int engine);
+intake_t intake_pop(int engine);
+const intake_t *intake_peek(int engine);
+void intake_drop(int engine);
+int sweep_running(int engine);
+void tables_reset(void);
+void tables_flush_request(void);
+void tables_cycle(void);
+
+// ENGINES
 void stream_pop(void);
-void stream_disable(void);
+void spatial_cycle(void);
+void spatial_clear(void);
+void corr_pop(void);
+void corr_clear(void);
 
 #endif

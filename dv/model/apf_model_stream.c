@@ -4,37 +4,6 @@ static int64_t smallest(int64_t a, int64_t b) { return a < b ? a : b; }
 
 static int64_t magnitude(int64_t value) { return value < 0 ? -value : value; }
 
-// INTAKE FIFO
-static intake_t *intake_at(int index) { return &m.intake[(m.intake_head + index) % INTAKE_SLOTS]; }
-
-// The FIFO's timing follows from the access sequence, so the drop and the
-// leave cycle are settled here, in the access's own port cycle.
-void stream_intake(uint64_t line, int large_page) {
-  int held = m.intake_count;
-  if (held > 0 && intake_at(0)->leave == m.cycle + 1) held--;
-  if (held >= INTAKE_DEPTH) {
-    counter_add(&m.engine_counter[APF_ENG_STREAM][ENG_INTAKE_DROP]);
-    return;
-  }
-
-  uint64_t leave = m.cycle + 2;
-  if (m.intake_last_leave + 1 > leave) leave = m.intake_last_leave + 1;
-  intake_t *entry = intake_at(m.intake_count++);
-  entry->line = line;
-  entry->leave = leave;
-  entry->large_page = (uint8_t)(large_page != 0);
-  entry->region_2m = (uint8_t)APF_GET(m.ctrl, APF_CTRL_REGION_2M);
-  entry->level = (uint8_t)m.level_active[APF_ENG_STREAM];
-  m.intake_last_leave = leave;
-}
-
-// Entries that would leave after the write cycle are lost
-void stream_disable(void) {
-  if (!STREAM_DISABLE_EMPTIES_INTAKE) return;
-  while (m.intake_count > 0 && intake_at(m.intake_count - 1)->leave > m.cycle) m.intake_count--;
-  if (m.intake_last_leave > m.cycle) m.intake_last_leave = m.cycle;
-}
-
 // TRIGGER
 static void stream_trigger(tracker_t *tracker, int level) {
   uint32_t row = engine_row(APF_ENG_STREAM, level);
@@ -127,10 +96,9 @@ static void stream_access(uint64_t line, int shift, int level) {
 // Called once a cycle, before the cycle's register writes, so the access
 // sees every write of earlier cycles.
 void stream_pop(void) {
-  if (m.intake_count == 0 || intake_at(0)->leave != m.cycle) return;
-  intake_t entry = *intake_at(0);
-  m.intake_head = (m.intake_head + 1) % INTAKE_SLOTS;
-  m.intake_count--;
+  if (!intake_ready(APF_ENG_STREAM)) return;
+  intake_t entry = intake_pop(APF_ENG_STREAM);
+  m.intake[APF_ENG_STREAM].next_leave = m.cycle + 1;
   if (STREAM_POP_CHECKS_ENABLE && !engine_enabled(APF_ENG_STREAM)) return;
 
   int region_2m = STREAM_REGION_AT_POP ? (int)APF_GET(m.ctrl, APF_CTRL_REGION_2M) : entry.region_2m;

@@ -1,0 +1,81 @@
+#include <string.h>
+
+#include "apf_model_state.h"
+
+#define SLOTS_NEAR 2  // read entry(M), write entry(P)
+#define SLOTS_FAR 3   // read entry(M), read entry(P), write entry(P)
+#define SLOTS_SKIPPED 1
+
+static uint32_t corr_index(uint64_t line) {
+  return (uint32_t)((line & 0xFFF) ^ ((line >> 12) & 0xFFF) ^ ((line >> 24) & 0xFFF) ^ ((line >> 36) & 0x3FF));
+}
+
+static uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF); }
+
+void corr_clear(void) {
+  memset(m.successor, 0, sizeof m.successor);
+  m.corr_history_count = 0;
+}
+
+// PREDICT
+static void corr_predict(uint64_t line, int level) {
+  const successor_t *entry = &m.successor[corr_index(line)];
+  if (!entry->valid || entry->tag != corr_tag(line)) return;
+
+  uint32_t row = engine_row(APF_ENG_CORR, level);
+  uint64_t lines[2] = {entry->succ0, 0};
+  int count = 1;
+  if (APF_GET(row, APF_ROW_DEGREE) >= 2 && entry->succ1_valid && entry->succ1 != entry->succ0) lines[count++] = entry->succ1;
+  if (level0_suppressed(APF_ENG_CORR, level)) return;
+
+  int fill = candidate_fill(row, CORR_CONF);
+  for (int i = 0; i < count; i++) {
+    candidate_add(lines[i], APF_ENG_CORR, CORR_CONF, fill);
+    if (m.exact) prediction_add(lines[i], APF_ENG_CORR, CORR_CONF, fill);
+  }
+  m.last_event = m.cycle;
+}
+
+// TRAIN
+static void corr_train(uint64_t line, int distance) {
+  if (m.corr_history_count >= distance) {
+    uint64_t previous = m.corr_history[distance - 1];
+    successor_t *entry = &m.successor[corr_index(previous)];
+    if (entry->valid && entry->tag == corr_tag(previous)) {
+      if (entry->succ0 != line) {
+        entry->succ1 = entry->succ0;
+        entry->succ1_valid = 1;
+        entry->succ0 = line;
+      }
+    } else {
+      entry->valid = 1;
+      entry->tag = corr_tag(previous);
+      entry->succ0 = line;
+      entry->succ1 = 0;
+      entry->succ1_valid = 0;
+    }
+  }
+
+  memmove(&m.corr_history[1], &m.corr_history[0], (CORR_HISTORY - 1) * sizeof m.corr_history[0]);
+  m.corr_history[0] = line;
+  if (m.corr_history_count < CORR_HISTORY) m.corr_history_count++;
+}
+
+// POP
+// The access ahead decides how many SRAM slots pass before the next may leave
+void corr_pop(void) {
+  if (!intake_ready(APF_ENG_CORR)) return;
+  intake_t entry = intake_pop(APF_ENG_CORR);
+  int sweep = sweep_running(APF_ENG_CORR);
+  int enabled = engine_enabled(APF_ENG_CORR);
+  int slots = SLOTS_SKIPPED;
+  if (sweep && (enabled || SWEEP_DROPS_DISABLED_ACCESS)) intake_drop(APF_ENG_CORR);
+  if (enabled && !sweep) {
+    int distance = (int)APF_GET(engine_row(APF_ENG_CORR, entry.level), APF_ROW_DISTANCE);
+    int trains = m.corr_history_count >= distance;
+    corr_predict(entry.line, entry.level);
+    corr_train(entry.line, distance);
+    if (trains || CORR_SLOTS_FROM_DISTANCE) slots = distance == 1 ? SLOTS_NEAR : SLOTS_FAR;
+  }
+  m.intake[APF_ENG_CORR].next_leave = m.cycle + (uint64_t)slots;
+}

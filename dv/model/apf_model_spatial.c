@@ -1,0 +1,154 @@
+#include <string.h>
+
+#include "apf_model_state.h"
+
+#define REGION_SHIFT 5
+#define OFFSET_MASK (REGION_LINES - 1)
+
+typedef struct {
+  int allocated;
+  uint64_t region;
+  int trigger;
+  int level;
+  uint32_t read_index;
+  uint32_t read_tag;
+  int has_write;
+  pattern_write_t write;
+} allocation_t;
+
+static uint32_t pattern_index(uint32_t hash, int offset) { return ((hash & 0x3Fu) << REGION_SHIFT) | (uint32_t)offset; }
+
+static uint32_t pattern_tag(uint32_t hash) { return (hash >> 6) & 0x3Fu; }
+
+void spatial_clear(void) {
+  memset(m.generation, 0, sizeof m.generation);
+  memset(m.pattern, 0, sizeof m.pattern);
+  m.pattern_buffered = 0;
+  m.pattern_read_pending = 0;
+}
+
+// ACTIVE GENERATION TABLE
+static int generation_find(uint64_t region) {
+  for (int i = 0; i < SPATIAL_ENTRIES; i++)
+    if (m.generation[i].valid && m.generation[i].region == region) return i;
+  return -1;
+}
+
+static int generation_victim(void) {
+  int victim = 0;
+  for (int i = 0; i < SPATIAL_ENTRIES; i++) {
+    if (!m.generation[i].valid) return i;
+    if (m.generation[i].used < m.generation[victim].used) victim = i;
+  }
+  return victim;
+}
+
+static void spatial_access(const intake_t *entry, allocation_t *allocation) {
+  uint64_t region = entry->line >> REGION_SHIFT;
+  int offset = (int)(entry->line & OFFSET_MASK);
+  int found = generation_find(region);
+  if (found >= 0) {
+    m.generation[found].footprint |= 1u << offset;
+    m.generation[found].used = ++m.generation_clock;
+    return;
+  }
+
+  generation_t *generation = &m.generation[generation_victim()];
+  if (generation->valid) {
+    allocation->has_write = 1;
+    allocation->write.index = pattern_index(generation->hash, generation->trigger);
+    allocation->write.entry.valid = 1;
+    allocation->write.entry.tag = pattern_tag(generation->hash);
+    allocation->write.entry.pattern = generation->footprint;
+  }
+  generation->valid = 1;
+  generation->region = region;
+  generation->hash = entry->hash;
+  generation->trigger = offset;
+  generation->footprint = 1u << offset;
+  generation->used = ++m.generation_clock;
+
+  allocation->allocated = 1;
+  allocation->region = region;
+  allocation->trigger = offset;
+  allocation->level = entry->level;
+  allocation->read_index = pattern_index(entry->hash, offset);
+  allocation->read_tag = pattern_tag(entry->hash);
+}
+
+// TRIGGER
+// Nearest offsets first, the higher one first on equal distance
+static void spatial_trigger(const allocation_t *allocation, uint32_t pattern) {
+  uint32_t row = engine_row(APF_ENG_SPATIAL, allocation->level);
+  int distance = (int)APF_GET(row, APF_ROW_DISTANCE);
+  int limit = 4 * (int)APF_GET(row, APF_ROW_DEGREE);
+  int offsets[REGION_LINES];
+  int count = 0;
+  for (int step = 1; step < REGION_LINES && step <= distance; step++) {
+    int pair[2] = {allocation->trigger + step, allocation->trigger - step};
+    for (int i = 0; i < 2; i++)
+      if (pair[i] >= 0 && pair[i] < REGION_LINES && (pattern >> pair[i]) & 1u && count < limit)
+        offsets[count++] = pair[i];
+  }
+  if (count == 0 || level0_suppressed(APF_ENG_SPATIAL, allocation->level)) return;
+
+  int fill = candidate_fill(row, SPATIAL_CONF);
+  for (int i = 0; i < count; i++) {
+    uint64_t line = ((allocation->region << REGION_SHIFT) | (uint64_t)offsets[i]) & LINE_MASK;
+    candidate_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, fill);
+    if (m.exact) prediction_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, fill);
+  }
+  m.last_event = m.cycle;
+}
+
+// PATTERN HISTORY PORT AND WRITE BUFFER
+// A write drained in this cycle leaves at its end together with the push, so
+// it makes room for the push.
+static void pattern_port(const allocation_t *allocation) {
+  if (!m.pattern_read_pending && m.pattern_buffered > 0) {
+    m.pattern[m.pattern_buffer[0].index] = m.pattern_buffer[0].entry;
+    memmove(&m.pattern_buffer[0], &m.pattern_buffer[1], (size_t)(m.pattern_buffered - 1) * sizeof m.pattern_buffer[0]);
+    m.pattern_buffered--;
+  }
+
+  if (allocation->has_write) {
+    m.pattern_buffer[m.pattern_buffered++] = allocation->write;
+    if (m.pattern_buffered > PATTERN_BUFFER) {
+      memmove(&m.pattern_buffer[0], &m.pattern_buffer[1], PATTERN_BUFFER * sizeof m.pattern_buffer[0]);
+      m.pattern_buffered--;
+      counter_add(&m.pattern_drops);
+      m.last_event = m.cycle;
+    }
+  }
+
+  // The read of this cycle's allocation uses the port in the next cycle
+  m.pattern_read_pending = allocation->allocated;
+  if (!allocation->allocated) return;
+  pattern_t read = m.pattern[allocation->read_index];
+  for (int i = 0; i < m.pattern_buffered; i++)
+    if (m.pattern_buffer[i].index == allocation->read_index) read = m.pattern_buffer[i].entry;
+  if (read.valid && read.tag == allocation->read_tag) spatial_trigger(allocation, read.pattern);
+}
+
+// POP
+// Up to two accesses a cycle, but never two allocations
+void spatial_cycle(void) {
+  allocation_t allocation;
+  memset(&allocation, 0, sizeof allocation);
+  for (int k = 0; k < 2 && intake_ready(APF_ENG_SPATIAL); k++) {
+    int sweep = sweep_running(APF_ENG_SPATIAL);
+    int enabled = engine_enabled(APF_ENG_SPATIAL);
+    int applies = enabled && !sweep;
+    if (k == 1 && applies) {
+      int allocates = generation_find(intake_peek(APF_ENG_SPATIAL)->line >> REGION_SHIFT) < 0;
+      int first_allocated = SPATIAL_PAIR_UNLESS_BOTH_ALLOCATE ? allocation.allocated : 1;
+      if (allocates && first_allocated) break;
+    }
+
+    intake_t entry = intake_pop(APF_ENG_SPATIAL);
+    if (sweep && (enabled || SWEEP_DROPS_DISABLED_ACCESS)) intake_drop(APF_ENG_SPATIAL);
+    if (applies) spatial_access(&entry, &allocation);
+  }
+  m.intake[APF_ENG_SPATIAL].next_leave = m.cycle + 1;
+  pattern_port(&allocation);
+}
