@@ -5,12 +5,14 @@
 #include "apf_model.h"
 #include "apf_model_state.h"
 
-// EXPECTED WITH AND WITHOUT THE STREAM ENGINE
-#define STREAM_BUILT ENGINE_PRESENT(APF_ENG_STREAM)
-#define HWCFG_EXPECTED (STREAM_BUILT ? 0x3u : 0x1u)
-#define CTRL_EXPECTED (STREAM_BUILT ? 0x313u : 0x113u)  // the stream engine starts disabled
-#define CTRL_ALL_EXPECTED (STREAM_BUILT ? 0x333u : 0x113u)
-#define LEVELS_EXPECTED (STREAM_BUILT ? 0x22u : 0x2u)
+// EXPECTED REGISTER VALUES
+#define HWCFG_EXPECTED 0xFu
+#define CTRL_EXPECTED 0xFF3u
+#define CTRL_ALL_EXPECTED 0xFF3u
+#define LEVELS_EXPECTED 0x2222u
+#define STRIDE_AND_STREAM 0x333u
+#define SWEEP_BIT 0x100u
+#define SWEEP_DONE_CYCLES 4100  // both table sweeps are over
 
 static int passed;
 static int failed;
@@ -64,8 +66,9 @@ static int read_status(uint32_t addr, uint32_t *data) {
   return result;
 }
 
+// Counter lag of the specification, counted from the intake FIFO's leave in p + 4
 static void settle(void) {
-  for (int i = 0; i < 5; i++) end_cycle();  // counter lag of the specification
+  for (int i = 0; i < 9; i++) end_cycle();
 }
 
 static void expect_read(uint32_t addr, uint32_t want, const char *name) {
@@ -115,7 +118,7 @@ static void test_reset_values(void) {
       {0x02C, 0x1244},     {0x030, 0x1},        {0x100, 0x10410},    {0x104, 0x10104},    {0x108, 0x10208},
       {0x10C, 0x10410},    {0x110, 0x10620},    {0x114, 0x10840},    {0x200, 0},          {0x204, 0},
       {0x208, 0},          {0x20C, 0},          {0x210, 0},          {0x300, 0},          {0x304, 0},
-      {0x308, 0},          {0x30C, 0},          {0x318, 0},
+      {0x308, 0},          {0x30C, 0},          {0x318, 0},          {0x31C, 0},
   };
   start(0);
   for (unsigned i = 0; i < sizeof table / sizeof table[0]; i++) {
@@ -124,19 +127,30 @@ static void test_reset_values(void) {
     expect_read(table[i][0], table[i][1], name);
   }
 
-  // Stream block, mapped with the stream engine only
-  static const uint32_t stream_table[][2] = {
-      {0x034, 0x208},   {0x120, 0x10410}, {0x124, 0x10104}, {0x128, 0x10208}, {0x12C, 0x10410},
-      {0x130, 0x10620}, {0x134, 0x10840}, {0x240, 0},       {0x244, 0},       {0x248, 0},
-      {0x24C, 0},       {0x250, 0},
-  };
-  for (unsigned i = 0; STREAM_BUILT && i < sizeof stream_table / sizeof stream_table[0]; i++) {
+  // Blocks of the stream, spatial and correlation engines
+  for (uint32_t e = 1; e < 4; e++) {
+    const uint32_t rows[] = {0x10410, 0x10104, 0x10208, 0x10410, 0x10620, 0x10840};
+    for (uint32_t r = 0; r < 6; r++) {
+      char name[64];
+      snprintf(name, sizeof name, "engine %u row %u reset value", e, r);
+      expect_read(0x100 + 0x20 * e + 4 * r, rows[r], name);
+    }
+    for (uint32_t c = 0; c < 5; c++) {
+      char name[64];
+      snprintf(name, sizeof name, "engine %u counter %u reset value", e, c);
+      expect_read(0x200 + 0x40 * e + 4 * c, 0, name);
+    }
+  }
+  expect_read(0x034, 0x208, "STREAM reset value");
+
+  // Epoch registers read zero until the first epoch ends
+  for (uint32_t addr = 0x400; addr <= 0x448; addr += 4) {
     char name[64];
-    snprintf(name, sizeof name, "stream reset value at 0x%03x", stream_table[i][0]);
-    expect_read(stream_table[i][0], stream_table[i][1], name);
+    snprintf(name, sizeof name, "epoch register 0x%03x reset value", addr);
+    expect_read(addr, 0, name);
   }
 
-  static const uint32_t unpredictable[] = {0x214, 0x218, 0x21C, 0x220, 0x310, 0x314};
+  static const uint32_t unpredictable[] = {0x214, 0x218, 0x21C, 0x220, 0x310, 0x314, 0x2D4, 0x2E0};
   for (unsigned i = 0; i < sizeof unpredictable / sizeof unpredictable[0]; i++) {
     uint32_t data;
     expect_value((uint64_t)read_status(unpredictable[i], &data), 2, "drop and age-out counters unpredictable");
@@ -146,13 +160,15 @@ static void test_reset_values(void) {
   start(0);
   expect_value((uint64_t)read_status(0x010, &data), 2, "STATUS unchecked right after reset");
   idle(40);
-  expect_read(0x010, 0, "STATUS after reset");
+  expect_read(0x010, SWEEP_BIT, "STATUS after reset, table sweep running");
+  idle(SWEEP_DONE_CYCLES);
+  expect_read(0x010, 0, "STATUS after the table sweep");
 }
 
 static void test_apb_errors(void) {
-  static const uint32_t unmapped[] = {0x002, 0x118, 0x11C, 0x138, 0x13C, 0x140, 0x17C,
-                                      0x224, 0x264, 0x2C0, 0x31C, 0x400, 0xFFC};
-  static const uint32_t stream_block[] = {0x034, 0x120, 0x134, 0x240, 0x250, 0x260};
+  static const uint32_t unmapped[] = {0x002, 0x038, 0x118, 0x11C, 0x138, 0x13C, 0x158, 0x15C, 0x178,
+                                      0x17C, 0x180, 0x224, 0x264, 0x2A4, 0x2E4, 0x320, 0x3FC, 0x44C,
+                                      0x450, 0x4FC, 0xFFC};
   uint32_t data;
   start(0);
   for (unsigned i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
@@ -163,16 +179,8 @@ static void test_apb_errors(void) {
     expect_value(data, 0, name);
     expect_value((uint64_t)write_cycle(unmapped[i], 0x10410), 1, name);
   }
-  for (unsigned i = 0; !STREAM_BUILT && i < sizeof stream_block / sizeof stream_block[0]; i++) {
-    char name[64];
-    snprintf(name, sizeof name, "stream block unmapped at 0x%03x", stream_block[i]);
-    data = 1;
-    expect_value((uint64_t)read_status(stream_block[i], &data), 1, name);
-    expect_value(data, 0, name);
-    expect_value((uint64_t)write_cycle(stream_block[i], 0x208), 1, name);
-  }
-
-  static const uint32_t read_only[] = {0x000, 0x004, 0x010, 0x014, 0x200, 0x210, 0x220, 0x300, 0x318};
+  static const uint32_t read_only[] = {0x000, 0x004, 0x010, 0x014, 0x200, 0x210, 0x220, 0x290, 0x2D0,
+                                       0x300, 0x318, 0x31C, 0x400, 0x43C, 0x440, 0x448};
   for (unsigned i = 0; i < sizeof read_only / sizeof read_only[0]; i++)
     expect_value((uint64_t)write_cycle(read_only[i], 0), 1, "write of a read-only register");
 
@@ -207,8 +215,6 @@ static void test_apb_errors(void) {
     expect_value((uint64_t)write_cycle(good[i][0], good[i][1]), 0, name);
     expect_read(good[i][0], good[i][2], name);
   }
-  if (!STREAM_BUILT) return;
-
   // Stream register and block
   static const uint32_t stream_bad[][2] = {
       {0x034, 0x200}, {0x034, 0x241}, {0x034, 0x008}, {0x120, 0x10400}, {0x134, 0x10941},
@@ -468,7 +474,7 @@ static void test_refetch(void) {
   run_refetch(0, 0);
   run_refetch(2, 1);
   run_refetch(2, 0);
-  run_refetch(100, 1);
+  run_refetch(200, 1);
 }
 
 static void test_status(void) {
@@ -482,13 +488,13 @@ static void test_status(void) {
   for (int j = 4; j <= 6; j++) fill_cycle(base + (uint64_t)j);
   expect_value((uint64_t)read_status(0x010, &data), 2, "STATUS unchecked while busy");
   idle(40);
-  expect_read(0x010, 0x201, "one in flight and timed out");
+  expect_read(0x010, SWEEP_BIT | 0x201, "one in flight and timed out");
   expect_value((uint64_t)write_cycle(0x00C, 0x4), 0, "clear timeout status");
   idle(40);
-  expect_read(0x010, 0x001, "timeout status cleared, no new timeout");
+  expect_read(0x010, SWEEP_BIT | 0x001, "timeout status cleared, no new timeout");
   fill_cycle(base + 3);
   idle(40);
-  expect_read(0x010, 0x000, "nothing in flight");
+  expect_read(0x010, SWEEP_BIT, "nothing in flight");
 }
 
 static void test_status_relaxed(void) {
@@ -499,11 +505,11 @@ static void test_status_relaxed(void) {
   for (int j = 3; j <= 6; j++) expect(issue_cycle(base + (uint64_t)j, 0, 1) == 0, "relaxed: issue");
   for (int j = 3; j <= 5; j++) fill_cycle(base + (uint64_t)j);
   idle(40);
-  expect_read(0x010, 0x001, "relaxed: one in flight");
+  expect_read(0x010, SWEEP_BIT | 0x001, "relaxed: one in flight");
   fill_cycle(base + 6);
   stream(0x9000, 0x4000000, 0, 2);
   idle(60);
-  expect_read(0x010, 0x000, "relaxed: repeated lines explained by the recent-issue filter");
+  expect_read(0x010, SWEEP_BIT, "relaxed: repeated lines explained by the recent-issue filter");
   stream(0x9400, 0x8000000, 0, 2);
   idle(100);
   expect_value((uint64_t)read_status(0x010, &data), 2, "relaxed: a request may wait at a stalled port");
@@ -574,7 +580,7 @@ static void test_levels(void) {
   expect_value((uint64_t)apf_model_level(0), 1, "inaccurate steps down");
   expect_value((uint64_t)read_status(0x014, &data), 2, "LEVELS unchecked next to a boundary");
   idle(9);
-  expect_read(0x014, STREAM_BUILT ? 0x21 : 0x1, "LEVELS after a boundary");
+  expect_read(0x014, 0x2221, "LEVELS after a boundary");
   idle(2);
 
   run_epoch(40, 40, 0, 0, 0);
@@ -669,7 +675,7 @@ static void start_stream(void) {
 
 static void start_both(int exact) {
   start(exact);
-  write_cycle(0x008, CTRL_ALL_EXPECTED);
+  write_cycle(0x008, STRIDE_AND_STREAM);
 }
 
 static void miss_with_pc(uint64_t pc, uint64_t line, int large_page) {
@@ -702,51 +708,51 @@ static void test_stream_ascending(void) {
   start_stream();
   miss_run(b, 1, 3, 1);
   expect_value((uint64_t)outstanding(), 0, "stream: third access still in the intake FIFO");
-  idle(1);
-  expect_value((uint64_t)outstanding(), 4, "stream: third access triggers two cycles after it");
+  idle(3);
+  expect_value((uint64_t)outstanding(), 4, "stream: third access triggers four cycles after it");
   end_cycle();
   expect(issue_from(b + 4, 1, 2) != 0, "stream: out of order issue is caught");
   expect(issue_from(b + 3, 1, 2) == 0, "stream: first candidate");
   expect_value((uint64_t)issue_run(b + 5, 1, 2, 1, 2), 0, "stream: rest of the first burst");
 
   miss_line(b + 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "stream: fourth access proposes four more");
   expect(issue_from(b + 7, 1, 2) != 0, "stream: confidence is the confirmation count");
 
   start_stream();
   miss_run(b, 1, 4, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)issue_run(b + 3, 1, 8, 1, 0), 8, "stream: conf 0 refused");
 
   start_stream();
   miss_run(b, 1, 4, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)issue_run(b + 3, 1, 4, 1, 2), 0, "stream: first burst conf 2");
   expect_value((uint64_t)issue_run(b + 7, 1, 4, 1, 3), 0, "stream: second burst conf 3");
   miss_run(b + 4, 1, 4, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 13, "stream: bursts shrink as the head reaches distance 16");
   expect_value((uint64_t)issue_run(b + 11, 1, 13, 1, 3), 0, "stream: lines up to last + 16");
   miss_line(b + 8, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 1, "stream: steady state, one line an access");
   expect_value((uint64_t)issue_run(b + 24, 1, 1, 1, 3), 0, "stream: steady state line");
 
   // No issue in the trigger cycle
   start_stream();
   miss_run(b, 1, 3, 1);
-  idle(1);
+  idle(3);
   expect(issue_from(b + 3, 1, 2) != 0, "stream: no issue in the trigger cycle");
 
   // Three confirmations
   start_stream();
   write_cycle(0x034, 0x308);
   miss_run(b, 1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "stream: C = 3 waits for a fourth access");
   miss_line(b + 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "stream: C = 3 triggers on the fourth");
   expect_value((uint64_t)issue_run(b + 4, 1, 4, 1, 3), 0, "stream: C = 3 burst");
 }
@@ -755,28 +761,28 @@ static void test_stream_descending(void) {
   uint64_t d = REGION_LINE + 5000;
   start_stream();
   miss_run(d, -1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "descending: third access triggers");
   expect_value((uint64_t)issue_run(d - 3, -1, 4, 1, 2), 0, "descending: first burst");
   miss_line(d - 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)issue_run(d - 7, -1, 4, 1, 3), 0, "descending: second burst");
   miss_line(d + 1, 1);
   miss_line(d - 2, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "descending: accesses behind last change nothing");
 
   // Region start and end of a 4 KiB page
   start_stream();
   miss_run(PAGE_LINE + 5, -1, 3, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 3, "descending: burst stops at the page start");
   expect_value((uint64_t)issue_run(PAGE_LINE + 2, -1, 3, 1, 2), 0, "descending: lines 2, 1, 0");
   miss_run(PAGE_LINE + 2, -1, 2, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "descending: no room at the page start");
   miss_run(PAGE_LINE + 64 + 58, 1, 3, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 3, "ascending: burst stops at the page end");
   expect_value((uint64_t)issue_run(PAGE_LINE + 64 + 61, 1, 3, 1, 2), 0, "ascending: lines 61 to 63");
 }
@@ -785,15 +791,15 @@ static void test_stream_window(void) {
   uint64_t x = REGION_LINE + 100;
   start_stream();
   miss_run(x, 8, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "window: step W matches");
   expect_value((uint64_t)issue_run(x + 17, 1, 4, 1, 2), 0, "window: burst after the head");
   miss_run(x + 1000, 9, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "window: step W + 1 allocates every time");
   write_cycle(0x034, 0x209);
   miss_run(x + 2000, 9, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "window: step 9 matches a window of 9");
   expect_value((uint64_t)issue_run(x + 2019, 1, 4, 1, 2), 0, "window: window 9 burst");
 
@@ -803,7 +809,7 @@ static void test_stream_window(void) {
   miss_line(x + 16, 1);
   miss_line(x + 8, 1);
   miss_line(x + 9, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "window: tracker 0 takes the access both match");
   expect_value((uint64_t)issue_run(x + 10, 1, 4, 1, 2), 0, "window: tracker 0 burst");
 }
@@ -815,21 +821,21 @@ static void test_stream_trackers(void) {
   miss_line(PAGE_LINE + 64 * 32 + 10, 0);
   miss_line(PAGE_LINE + 64 + 11, 0);
   miss_line(PAGE_LINE + 64 + 12, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "trackers: replaced tracker 1 trains again");
   miss_line(PAGE_LINE + 12, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "trackers: touched tracker 0 survived");
   miss_line(PAGE_LINE + 64 * 31 + 11, 0);
   miss_line(PAGE_LINE + 64 * 31 + 12, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 8, "trackers: newest tracker 31 survived");
   miss_line(PAGE_LINE + 128 + 11, 0);
   miss_line(PAGE_LINE + 128 + 12, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 8, "trackers: tracker 2 went to the second new stream");
   miss_line(PAGE_LINE + 64 + 13, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 12, "trackers: second new stream confirms");
   expect_value((uint64_t)issue_run(PAGE_LINE + 13, 1, 4, 1, 2), 0, "trackers: tracker 0 burst");
   expect_value((uint64_t)issue_run(PAGE_LINE + 64 * 31 + 13, 1, 4, 1, 2), 0, "trackers: tracker 31 burst");
@@ -841,19 +847,19 @@ static void test_stream_distance(void) {
   start_stream();
   write_cycle(0x12C, 0x10840);
   miss_run(x, 1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 8, "distance 64: degree 8");
   miss_line(x + 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 16, "distance 64: second burst");
   miss_line(x + 15, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 24, "distance 64: active span matches past the window");
   miss_line(x + 40, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 24, "distance 64: beyond the head allocates");
   miss_line(x + 16, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 32, "distance 64: head runs on");
   expect_value((uint64_t)issue_run(x + 3, 1, 8, 1, 2), 0, "distance 64: first burst");
   expect_value((uint64_t)issue_run(x + 11, 1, 24, 1, 3), 0, "distance 64: later bursts");
@@ -863,14 +869,14 @@ static void test_stream_distance(void) {
   write_cycle(0x008, 0x123);
   write_cycle(0x120, 0x10101);
   miss_run(x, 1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 1, "distance 1: one line");
   expect_value((uint64_t)issue_run(x + 3, 1, 1, 1, 2), 0, "distance 1: next line");
   miss_line(x + 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)issue_run(x + 4, 1, 1, 1, 3), 0, "distance 1: one line an access");
   miss_line(x + 5, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 1, "distance 1: head follows a skipping demand");
   expect_value((uint64_t)issue_run(x + 6, 1, 1, 1, 3), 0, "distance 1: line after the demand");
 }
@@ -884,7 +890,7 @@ static void test_stream_interleaved(void) {
       miss_line(a + i, 1);
       miss_line(b + i, 1);
     }
-    idle(2);
+    idle(4);
     expect_value((uint64_t)outstanding(), 8, "interleaved: two trackers in one region");
     if (order == 0) {
       expect_value((uint64_t)issue_run(a + 3, 1, 4, 1, 2), 0, "interleaved: first stream");
@@ -897,10 +903,10 @@ static void test_stream_interleaved(void) {
   // Demand passing the head
   start_stream();
   miss_run(a, 1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)issue_run(a + 3, 1, 4, 1, 2), 0, "passing: first burst");
   miss_line(a + 9, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "passing: head moves to the demand");
   expect_value((uint64_t)issue_run(a + 10, 1, 4, 1, 3), 0, "passing: burst after the demand");
 }
@@ -909,17 +915,17 @@ static void test_stream_page_size(void) {
   uint64_t x = REGION_LINE + 10;
   start_stream();
   miss_run(x, 1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)issue_run(x + 3, 1, 4, 1, 2), 0, "page size: 2 MiB burst");
   miss_run(x + 4, 1, 2, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "page size: 4 KiB accesses leave the 2 MiB tracker");
   miss_line(x + 7, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 4, "page size: 2 MiB tracker kept its last line");
   expect_value((uint64_t)issue_run(x + 8, 1, 4, 1, 3), 0, "page size: burst from the demand");
   miss_line(x + 6, 0);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 1, "page size: 4 KiB tracker of its own");
   expect_value((uint64_t)issue_run(x + 7, 1, 1, 1, 2), 0, "page size: 4 KiB line not yet issued");
 
@@ -927,7 +933,7 @@ static void test_stream_page_size(void) {
   start_stream();
   write_cycle(0x008, STREAM_ONLY & ~0x2u);
   miss_run(PAGE_LINE + 60, 1, 3, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 1, "page size: 4 KiB region mode");
 }
 
@@ -970,47 +976,47 @@ static void test_stream_settings(void) {
   uint64_t x = REGION_LINE + 700;
   start_stream();
   miss_run(x, 1, 3, 1);
+  idle(2);
   write_cycle(0x12C, 0x10101);
   idle(2);
-  expect_value((uint64_t)outstanding(), 1, "settings: write before the pop applies");
+  expect_value((uint64_t)outstanding(), 1, "settings: write in p + 3 applies at the pop in p + 4");
 
   start_stream();
   miss_run(x, 1, 3, 1);
-  idle(2);
+  idle(3);
   write_cycle(0x12C, 0x10101);
-  expect_value((uint64_t)outstanding(), 4, "settings: write in the pop cycle does not");
+  idle(1);
+  expect_value((uint64_t)outstanding(), 4, "settings: write in the pop cycle p + 4 does not");
 
   start_stream();
   miss_run(x, 1, 2, 1);
   write_cycle(0x008, 0x303);
   miss_line(x + 2, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 0, "settings: disabled stream does not train");
 }
 
+// S takes lines a, a + 2, a + 4 and triggers on a + 4, which is covered and
+// never reaches the stream. T takes a + 1 and a + 3 and never matches, so
+// the stream sees a to a + 3.
 static void test_stream_with_stride(void) {
   uint64_t a = REGION_LINE + 200;
   start_both(1);
-  miss_run(a, 1, 3, 1);
-  expect_value((uint64_t)outstanding(), 4, "both engines: stride proposes first");
-  idle(1);
-  expect_value((uint64_t)outstanding(), 8, "both engines: stream proposes the same lines");
-  end_cycle();
+  for (uint64_t i = 0; i < 5; i++) miss_with_pc(i % 2 ? 0x8100 : 0x8000, a + i, 1);
+  expect_value((uint64_t)outstanding(), 4, "both engines: stride proposes a + 6 to a + 12 first");
+  idle(3);
+  expect_value((uint64_t)outstanding(), 12, "both engines: stream proposes a + 3 to a + 10, not a + 11");
   expect(issue_from(a + 3, 1, 2) == 0, "both engines: line from the stream");
-  expect(issue_from(a + 4, 0, 1) == 0, "both engines: line from the stride");
-  expect(issue_from(a + 5, 1, 1) != 0, "both engines: source and conf of one proposer");
-  expect(issue_from(a + 6, 0, 1) == 0, "both engines: last shared line");
+  expect(issue_from(a + 5, 1, 2) != 0, "both engines: one engine issues in its own order");
+  expect(issue_from(a + 4, 1, 2) == 0, "both engines: stream line");
+  expect(issue_from(a + 6, 0, 1) == 0, "both engines: shared line with the stride's conf");
+  expect(issue_from(a + 7, 1, 3) == 0, "both engines: second stream burst");
+  expect(issue_from(a + 8, 1, 3) == 0, "both engines: shared line with the stream's conf");
+  expect(issue_from(a + 10, 1, 1) != 0, "both engines: source and conf of one proposer");
+  expect(issue_from(a + 9, 1, 3) == 0, "both engines: last stream line");
+  expect(issue_from(a + 12, 0, 1) == 0, "both engines: last stride line");
   expect_value((uint64_t)outstanding(), 0, "both engines: each shared line issues once");
-  expect(issue_from(a + 3, 1, 2) != 0, "both engines: shared line not issued twice");
-
-  miss_line(a + 3, 1);
-  idle(2);
-  expect_value((uint64_t)outstanding(), 8, "both engines: second bursts");
-  expect(issue_from(a + 7, 1, 3) == 0, "both engines: second burst first line");
-  expect(issue_from(a + 9, 0, 2) != 0, "both engines: order of both sequences kept");
-  expect(issue_from(a + 8, 0, 2) == 0, "both engines: second line");
-  expect(issue_from(a + 10, 1, 3) == 0, "both engines: fourth line");
-  expect_value((uint64_t)outstanding(), 0, "both engines: drained");
+  expect(issue_from(a + 6, 1, 2) != 0, "both engines: shared line not issued twice");
 
   // Free interleaving between the engines
   uint64_t x = REGION_LINE + 3000;
@@ -1018,7 +1024,7 @@ static void test_stream_with_stride(void) {
   start_both(1);
   for (uint64_t i = 0; i < 3; i++) access_at(0x1000, (x + 2 * i) << 6, 1);
   for (uint64_t i = 0; i < 3; i++) miss_with_pc(0x9000 + 0x100 * i, y + i, 1);
-  idle(2);
+  idle(4);
   expect_value((uint64_t)outstanding(), 8, "interleaving: two engines, four lines each");
   static const int order[] = {0, 1, 1, 0, 0, 1, 1, 0};
   uint64_t next[2] = {x + 6, y + 3};
@@ -1034,15 +1040,19 @@ static void test_stream_with_stride(void) {
   // The stream's line already issued by the stride is dropped as recent
   for (int exact = 1; exact >= 0; exact--) {
     start_both(exact);
-    miss_run(a, 1, 3, 1);
-    expect(issue_from(a + 3, 0, 1) == 0, "recent: stride line before the stream proposes it");
-    expect_value((uint64_t)outstanding(), (uint64_t)(exact ? 6 : 0), "recent: stream skips the issued line");
-    end_cycle();
-    for (uint64_t i = 4; i <= 6; i++) expect(issue_from(a + i, 1, 2) == 0, "recent: stream lines");
-    for (uint64_t i = 3; i <= 6; i++) fill_cycle(a + i);
+    for (uint64_t i = 0; i < 5; i++) miss_with_pc(i % 2 ? 0x8100 : 0x8000, a + i, 1);
+    expect(issue_from(a + 6, 0, 1) == 0, "recent: stride line before the stream proposes it");
+    idle(2);
+    expect_value((uint64_t)outstanding(), (uint64_t)(exact ? 10 : 0), "recent: stream skips the issued line");
+    static const uint64_t lines[] = {3, 4, 5, 7, 8, 9, 10, 12};
+    for (int i = 0; i < 8; i++)
+      expect(issue_from(a + lines[i], lines[i] == 12 ? 0 : 1, lines[i] == 12 ? 1 : lines[i] <= 5 ? 2 : 3) == 0,
+             "recent: remaining lines");
+    fill_cycle(a + 6);
+    for (int i = 0; i < 8; i++) fill_cycle(a + lines[i]);
     expect_value((uint64_t)outstanding(), 0, "recent: drained");
     idle(100);
-    expect_read(0x010, 0, "recent: dropped line explained");
+    expect_read(0x010, SWEEP_BIT, "recent: dropped line explained");
   }
 }
 
@@ -1075,7 +1085,7 @@ static void test_stream_sampling(void) {
     access_at(pc, page + 0x80, 0);
     access_at(pc, page + 0x100, 0);
     for (uint64_t i = 0; i < 3; i++) miss_with_pc(0xE000 + 0x400 * t + 0x40 * i, (0xA000000 >> 6) + 64 * t + i, 0);
-    idle(2);
+    idle(4);
     char name[64];
     snprintf(name, sizeof name, "sampling: both engines after trigger pair %d", (int)t + 1);
     expect_value((uint64_t)(outstanding() - before), t == 8 ? 4 : 2, name);
@@ -1123,7 +1133,7 @@ int main(void) {
   test_levels();
   test_generation();
   test_level0_sampling();
-  if (STREAM_BUILT) {
+  {
     test_stream_ascending();
     test_stream_descending();
     test_stream_window();
