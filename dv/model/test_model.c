@@ -1092,6 +1092,370 @@ static void test_stream_sampling(void) {
   }
 }
 
+// ENGINES AFTER THE TABLE SWEEP
+#define SPATIAL_ONLY 0xF43u
+#define CORR_ONLY 0xF83u
+#define SPATIAL_R1 0x300000ull
+#define SPATIAL_R2 0x310000ull
+#define SPATIAL_FILL 0x400000ull
+#define PC_P 0x4A8Cull
+#define PC_Q 0x7130ull
+
+static void start_after_sweep(uint32_t ctrl, int exact) {
+  start(exact);
+  write_cycle(0x008, ctrl);
+  idle(SWEEP_DONE_CYCLES);
+}
+
+static void touch(uint64_t pc, uint64_t line, int kind) {
+  apf_model_train(0, pc, line << 6, kind, 0);
+  end_cycle();
+}
+
+static uint64_t spatial_line(uint64_t region, int offset) { return region + (uint64_t)offset; }
+
+// Footprint {5, 9, 3, 6, 20, 1, 30} of PC P with trigger offset 5
+static void spatial_learn(void) {
+  static const int offsets[] = {5, 9, 3, 6, 20, 1, 30};
+  for (int i = 0; i < 7; i++) touch(PC_P, spatial_line(SPATIAL_R1, offsets[i]), 1);
+}
+
+static void spatial_fillers(int count) {
+  for (int i = 0; i < count; i++) touch(PC_Q, SPATIAL_FILL + 32 * (uint64_t)i, 0);
+}
+
+// Distance 16 and 4 x 4 candidates: 6, 3, 9, 1, 20 in distance order, the
+// higher offset first on a tie, and 30 beyond the distance
+static void expect_replay(uint64_t region, const char *name) {
+  static const int order[] = {6, 3, 9, 1, 20};
+  char text[96];
+  snprintf(text, sizeof text, "%s: five candidates", name);
+  expect_value((uint64_t)outstanding(), 5, text);
+  int errors = 0;
+  for (int i = 0; i < 5; i++) errors += issue_from(spatial_line(region, order[i]), 2, 2) != 0;
+  snprintf(text, sizeof text, "%s: nearest first, higher offset on a tie", name);
+  expect_value((uint64_t)errors, 0, text);
+}
+
+// The generation of R1 ends when its entry is replaced. With 63 fillers the
+// trigger in R2 replaces it itself, with 64 the last filler does so in the
+// cycle before, and a gap lets the buffer drain into the SRAM.
+static void test_spatial_replay(void) {
+  static const struct {
+    int fillers;
+    int gap;
+    const char *name;
+  } cases[] = {
+      {63, 0, "spatial: read sees its own replacement's write"},
+      {64, 0, "spatial: write and read of one index in consecutive cycles"},
+      {64, 20, "spatial: read from the SRAM after the buffer drained"},
+  };
+  for (int c = 0; c < 3; c++) {
+    start_after_sweep(SPATIAL_ONLY, 1);
+    spatial_learn();
+    spatial_fillers(cases[c].fillers);
+    idle(cases[c].gap);
+    expect_value((uint64_t)outstanding(), 0, "spatial: no trigger while learning");
+    touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+    idle(4);
+    expect_replay(SPATIAL_R2, cases[c].name);
+  }
+
+  // Order is checked
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  spatial_fillers(64);
+  touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+  idle(4);
+  expect(issue_from(spatial_line(SPATIAL_R2, 6), 2, 2) == 0, "spatial: nearest line first");
+  expect(issue_from(spatial_line(SPATIAL_R2, 9), 2, 2) != 0, "spatial: offset 9 before 3 is caught");
+
+  // Another PC, or the same PC at another offset, finds no pattern
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  spatial_fillers(64);
+  touch(PC_Q + 0x100, spatial_line(SPATIAL_R2, 5), 0);
+  touch(PC_P, spatial_line(SPATIAL_R2 + 32, 6), 0);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 0, "spatial: pattern index of PC and trigger offset");
+
+  // Distance 2 and degree 1 leave 6 and 3
+  start_after_sweep(SPATIAL_ONLY, 1);
+  write_cycle(0x14C, 0x10102);
+  spatial_learn();
+  spatial_fillers(64);
+  touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 2, "spatial: distance 2 keeps two lines");
+  expect(issue_from(spatial_line(SPATIAL_R2, 6), 2, 2) == 0, "spatial: distance 2 first line");
+  expect(issue_from(spatial_line(SPATIAL_R2, 3), 2, 2) == 0, "spatial: distance 2 second line");
+}
+
+// R1's write is the oldest of five written in consecutive cycles, each cycle's
+// port being taken by the previous allocation's read
+static void test_spatial_buffer(void) {
+  for (int extra = 4; extra <= 5; extra++) {
+    start_after_sweep(SPATIAL_ONLY, 1);
+    spatial_learn();
+    spatial_fillers(63 + extra);
+    idle(20);
+    touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+    idle(4);
+    if (extra == 4) {
+      expect_replay(SPATIAL_R2, "buffer: four writes fit");
+      expect_read(0x31C, 0, "buffer: no pattern write drop");
+    } else {
+      expect_value((uint64_t)outstanding(), 0, "buffer: R1's write was dropped");
+      expect_read(0x31C, 1, "buffer: fifth write drops the oldest");
+    }
+  }
+
+  start_after_sweep(SPATIAL_ONLY, 0);
+  spatial_fillers(64 + 8);
+  expect_read(0x31C, 4, "buffer: eight writes without a free port drop four");
+}
+
+// Two accesses leave together unless both allocate
+static void test_spatial_pairs(void) {
+  for (int both = 0; both <= 1; both++) {
+    start_after_sweep(SPATIAL_ONLY, 1);
+    spatial_learn();
+    spatial_fillers(64);
+    idle(20);
+    uint64_t first = both ? SPATIAL_R2 + 64 : SPATIAL_FILL + 32 * 63 + 2;
+    apf_model_train(0, PC_Q, first << 6, 0, 0);
+    apf_model_train(1, PC_P, spatial_line(SPATIAL_R2, 5) << 6, 0, 0);
+    end_cycle();
+    idle(2);
+    expect_value((uint64_t)outstanding(), 0, "pairs: nothing leaves before p + 4");
+    end_cycle();
+    expect_value((uint64_t)outstanding(), both ? 0 : 5,
+                 both ? "pairs: two allocations, the second waits" : "pairs: bit set and allocation leave in p + 4");
+    end_cycle();
+    expect_value((uint64_t)outstanding(), 5, "pairs: second allocation leaves in p + 5");
+  }
+}
+
+// CORRELATION ENGINE
+#define CORR_BASE 0x500000ull
+
+static void corr_row(uint32_t row) { write_cycle(0x160 + 4 + 4 * 2, row); }
+
+// Hits on fresh lines push earlier misses out of the recent-line filter
+static void corr_forget(void) {
+  static uint64_t next = 0x900000;
+  for (int i = 0; i < 32; i++) touch(PC_Q, next++, 0);
+}
+
+static void test_corr_distance(void) {
+  // Distance 1: A, B, C, then A predicts B
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  uint64_t a = CORR_BASE, b = CORR_BASE + 1, c = CORR_BASE + 2;
+  touch(PC_P, a, 1);
+  touch(PC_P, b, 1);
+  touch(PC_P, c, 1);
+  corr_forget();
+  touch(PC_P, a, 1);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 1, "corr: distance 1 predicts the next miss");
+  expect(issue_from(b, 3, 1) == 0, "corr: successor of A is B, confidence 1");
+
+  // At distance 2, B, N, C, D with N an alias of B (same index and tag)
+  // give B's entry succ0 D and succ1 C without any prediction on the way
+  for (int degree = 1; degree <= 2; degree++) {
+    uint64_t n = 0x1500000;
+    uint64_t d = CORR_BASE + 3;
+    start_after_sweep(CORR_ONLY, 1);
+    corr_row(degree == 2 ? 0x10202 : 0x10102);
+    touch(PC_P, b, 1);
+    touch(PC_P, n, 1);
+    touch(PC_P, c, 1);
+    touch(PC_P, d, 1);
+    corr_forget();
+    expect_value((uint64_t)outstanding(), 0, "corr: no prediction while training");
+    touch(PC_P, b, 1);
+    idle(6);
+    if (degree == 1) {
+      expect_value((uint64_t)outstanding(), 1, "corr: degree 1 keeps succ0");
+      expect(issue_from(d, 3, 1) == 0, "corr: degree 1 line is succ0");
+      continue;
+    }
+    expect_value((uint64_t)outstanding(), 2, "corr: succ0 and succ1 at degree 2");
+    expect(issue_from(c, 3, 1) != 0, "corr: succ0 comes first");
+    expect(issue_from(d, 3, 1) == 0, "corr: most recent successor");
+  }
+
+  // Distance 64: L0 .. L64, then L0 predicts L64
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10240);
+  for (uint64_t i = 0; i <= 64; i++) {
+    touch(PC_P, CORR_BASE + 0x100 + i, 1);
+    idle(2);
+  }
+  for (uint64_t i = 1; i <= 64; i++) touch(PC_P, CORR_BASE + 0x200 + i, 0);
+  touch(PC_P, CORR_BASE + 0x100, 1);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 1, "corr: distance 64 predicts one line");
+  expect(issue_from(CORR_BASE + 0x100 + 64, 3, 1) == 0, "corr: 64 places back");
+  touch(PC_P, CORR_BASE + 0x101, 1);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 1, "corr: repeat of L0 trained L1, 64 places back");
+  expect(issue_from(CORR_BASE + 0x100, 3, 1) == 0, "corr: L1 predicts L0");
+}
+
+// P and M share an index with different tags, N shares P's index and tag
+static void test_corr_same_index(void) {
+  uint64_t p = 0x600123, mline = 0x601722, n = 0x1600122, y = 0x700000;
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  touch(PC_P, mline, 1);
+  touch(PC_P, y, 1);
+  corr_forget();
+  touch(PC_P, p, 1);
+  touch(PC_P, mline, 1);
+  touch(PC_P, n, 1);
+  idle(8);
+  expect_value((uint64_t)outstanding(), 2, "same index: M predicts, then N sees M's training");
+  expect(issue_from(y, 3, 1) == 0, "same index: M predicted before its own training write");
+  expect(issue_from(mline, 3, 1) == 0, "same index: N predicts M");
+}
+
+// Leave cycles: 2 slots at distance 1, 3 at distance 64
+static void test_corr_exit(void) {
+  for (int far = 0; far <= 1; far++) {
+    start_after_sweep(CORR_ONLY, 1);
+    corr_row(far ? 0x10240 : 0x10201);
+    uint64_t base = CORR_BASE + 0x1000 * (uint64_t)(far + 1);
+    for (uint64_t i = 0; i <= 64; i++) {
+      touch(PC_P, base + i, 1);
+      idle(2);
+    }
+    corr_forget();
+    if (!far) corr_forget();
+    int step = far ? 3 : 2;
+    uint64_t trigger = far ? base : base + 63;
+    touch(PC_P, base + 0x800, 1);
+    touch(PC_P, base + 0x801, 1);
+    touch(PC_P, trigger, 1);
+    // The third leaves in p + 2 + 2 * step, p being the first's cycle
+    idle(4 + 2 * step - 3 - 1);
+    expect_value((uint64_t)outstanding(), 0, far ? "corr exit: not before p + 10" : "corr exit: not before p + 8");
+    end_cycle();
+    expect_value((uint64_t)outstanding(), 1, far ? "corr exit: third leaves in p + 10" : "corr exit: third leaves in p + 8");
+  }
+}
+
+// TABLE SWEEP
+static void test_sweep(void) {
+  uint32_t data;
+  start(0);
+  write_cycle(0x008, SPATIAL_ONLY);
+  idle(2043 - 1);
+  touch(PC_P, SPATIAL_R1, 0);
+  touch(PC_P, SPATIAL_R1 + 64, 0);
+  expect_read(0x290, 1, "sweep: access leaving in cycle 2047 dropped, in 2048 taken");
+
+  start(0);
+  write_cycle(0x008, CORR_ONLY);
+  idle(4091 - 1);
+  touch(PC_P, CORR_BASE, 1);
+  touch(PC_P, CORR_BASE + 64, 1);
+  expect_read(0x2D0, 1, "sweep: correlation drops until cycle 4095");
+  idle(40);
+  expect_read(0x010, 0, "sweep: STATUS bit 8 clear after both sweeps");
+
+  // Flush in cycle t acts in f = t + 1
+  start_after_sweep(SPATIAL_ONLY, 0);
+  touch(PC_P, SPATIAL_R1, 0);
+  touch(PC_P, SPATIAL_R1 + 64, 0);
+  idle(2);
+  write_cycle(0x00C, 0x1);
+  expect_read(0x290, 1, "sweep: access leaving in f - 1 taken, in f dropped");
+  idle(40);
+  expect_value((uint64_t)read_status(0x010, &data), 0, "sweep: STATUS readable during the sweep");
+  expect_value(data, SWEEP_BIT, "sweep: STATUS bit 8 after a flush");
+  idle(2043 - 51);
+  touch(PC_P, SPATIAL_R1 + 128, 0);
+  touch(PC_P, SPATIAL_R1 + 192, 0);
+  expect_read(0x290, 2, "sweep: flush sweep ends after 2048 cycles");
+
+  // Learned patterns are gone after a flush
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  spatial_fillers(64);
+  idle(20);
+  write_cycle(0x00C, 0x1);
+  idle(SWEEP_DONE_CYCLES);
+  touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 0, "sweep: flush clears the pattern history");
+}
+
+// COVERED RULE
+// A struct stride of two lines: the stride engine covers the loop from its
+// third access, so the stream never proposes the skipped lines
+static void test_covered(void) {
+  uint64_t a = REGION_LINE + 400;
+  start_both(1);
+  for (uint64_t i = 0; i < 11; i++) miss_with_pc(0x8000, a + 2 * i, 1);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 24, "covered: stride candidates only");
+  expect(issue_from(a + 5, 1, 2) != 0, "covered: stream line a + 5 is not proposed");
+
+  start_stream();
+  for (uint64_t i = 0; i < 3; i++) miss_with_pc(0x8000, a + 2 * i, 1);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 4, "covered: never while the stride engine is disabled");
+  expect(issue_from(a + 5, 1, 2) == 0, "covered: stream proposes a + 5 without the stride engine");
+
+  // A covered access is no intake drop
+  start_both(0);
+  for (uint64_t i = 0; i < 11; i++) miss_with_pc(0x8000, a + 2 * i, 1);
+  expect_read(0x250, 0, "covered: no stream intake drop");
+}
+
+// Stream exit in p + 4 exactly
+static void test_stream_exit(void) {
+  uint64_t b = REGION_LINE + 40;
+  start_stream();
+  miss_run(b, 1, 3, 1);
+  idle(2);
+  expect_value((uint64_t)outstanding(), 0, "stream exit: not in p + 3");
+  end_cycle();
+  expect_value((uint64_t)outstanding(), 4, "stream exit: in p + 4");
+}
+
+// EPOCH REGISTERS
+static void test_epoch_registers(void) {
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  write_cycle(0x008, 0x113);
+  mesh_level = 1;
+  for (int cycle = 0; cycle < 1024; cycle++) {
+    filler(cycle >= 10 && cycle < 30 ? 1 : 0);
+    if (cycle < 40) apf_model_issue(0x3000000 + filler_index, 0, 0, 1);
+    if (cycle >= 100 && cycle < 140) apf_model_feedback(2, 0x77, 0, 0, 0);
+    else if (cycle >= 200 && cycle < 210) apf_model_feedback(1, 0x77, 0, 0, 0);
+    else if (cycle >= 300 && cycle < 340) apf_model_feedback(3, 0x77, 0, 0, 0);
+    else if (cycle >= 400 && cycle < 403) apf_model_feedback(3, 0x77, 3, 0, 0);
+    end_cycle();
+    if (cycle == 0) mesh_level = 0;
+  }
+  expect_value((uint64_t)apf_model_level(0), 3, "epoch: useless counts stay out of the level rules");
+  idle(10);
+  static const uint32_t expected[][2] = {
+      {0x400, 40}, {0x404, 50}, {0x408, 10}, {0x40C, 40}, {0x43C, 3},
+      {0x440, 20}, {0x444, 0},  {0x448, 1},  {0x414, 0},  {0x014, 0x2223},
+  };
+  for (unsigned i = 0; i < sizeof expected / sizeof expected[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "epoch register 0x%03x", expected[i][0]);
+    expect_read(expected[i][0], expected[i][1], name);
+  }
+}
+
 // THROUGHPUT
 static void test_speed(void) {
   start(0);
@@ -1146,6 +1510,16 @@ int main(void) {
     test_stream_with_stride();
     test_stream_sampling();
   }
+  test_stream_exit();
+  test_covered();
+  test_spatial_replay();
+  test_spatial_buffer();
+  test_spatial_pairs();
+  test_corr_distance();
+  test_corr_same_index();
+  test_corr_exit();
+  test_sweep();
+  test_epoch_registers();
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
