@@ -66,12 +66,16 @@
 #define STREAM_ACTIVE_STICKY 1          // 0 clears active when conf falls below a raised C
 
 // Spatial engine readings
+// A pattern write drained in cycle c leaves at the end of c together with the
+// push of that cycle, so it makes room for the push.
 #define SPATIAL_PAIR_UNLESS_BOTH_ALLOCATE 1  // 0 pairs only when the second sets a bit
 
 // Correlation engine readings
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
 
 // Table sweep and epoch readings
+// Intake drops at the leave from the FIFO start their counter lag in the leave
+// cycle. The epoch registers are no counters, so only reset clears them.
 #define SWEEP_DROPS_DISABLED_ACCESS 1  // during the sweep a disabled engine's access is counted too
 #define SWEEP_STATUS_SLACK_CYCLES 2    // STATUS bit 8 is not checked this close to a sweep edge
 #define EPOCH_REGS_CLEARED_BY_CMD 0    // the clear-counters command leaves the epoch registers
