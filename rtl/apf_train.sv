@@ -290,6 +290,15 @@ module apf_train
   end
 
   // INTAKE FIFOS
+  obs_t [NumLanes-1:0] intake_data;
+
+  always_comb begin
+    intake_data = intake_s3_q;
+    for (int i = 0; i < NumLanes; i++) begin
+      intake_data[i].covered = covered_i[i];
+    end
+  end
+
   assign intake_valid_o[EngStride] = '0;
   assign intake_o[EngStride] = '0;
   assign events_o.intake_drop[EngStride] = '0;
@@ -305,7 +314,8 @@ module apf_train
     logic [IntakeCountW-1:0] count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign push = decide_s3_q[e] & ~covered_i;
+    // The spatial engine also takes covered accesses, as footprint updates only
+    assign push = (e == EngSpatial) ? decide_s3_q[e] : decide_s3_q[e] & ~covered_i;
 
     apf_fifo #(
         .T      (obs_t),
@@ -316,7 +326,7 @@ module apf_train
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .push_i    (push),
-        .data_i    (intake_s3_q),
+        .data_i    (intake_data),
         .accepted_o(accepted),
         .valid_o   (head_valid),
         .data_o    (head),
