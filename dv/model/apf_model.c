@@ -21,9 +21,13 @@ void model_fail(const char *format, ...) {
   va_end(args);
 }
 
-void counter_add(uint32_t *counter) {
-  if (m.cycle - m.clear_cycle <= COUNTER_LAG_CYCLES) m.counters_uncertain = 1;
-  m.last_counted = m.cycle;
+void counter_add(uint32_t *counter) { counter_add_at(counter, m.cycle); }
+
+// An event counted after its event cycle, such as an intake drop at the push
+void counter_add_at(uint32_t *counter, uint64_t event_cycle) {
+  uint64_t apart = event_cycle > m.clear_cycle ? event_cycle - m.clear_cycle : m.clear_cycle - event_cycle;
+  if (apart <= COUNTER_LAG_CYCLES) m.counters_uncertain = 1;
+  if (event_cycle > m.last_counted) m.last_counted = event_cycle;
   if (!m.counters_cleared && *counter != APF_CNT_MAX) (*counter)++;
 }
 
@@ -157,12 +161,6 @@ static void write_cmd(uint32_t data) {
     m.spurious = 0;
     m.epochs = 0;
     m.pattern_drops = 0;
-    if (EPOCH_REGS_CLEARED_BY_CMD) {
-      memset(m.epoch_engine, 0, sizeof m.epoch_engine);
-      m.epoch_misses = 0;
-      m.epoch_pollution = 0;
-      m.epoch_mesh = 0;
-    }
     m.counters_cleared = 1;
     m.counters_uncertain = m.cycle - m.last_counted <= COUNTER_LAG_CYCLES;
     m.clear_cycle = m.cycle;
@@ -349,7 +347,7 @@ static int epoch_register(uint32_t addr, uint32_t *data) {
     *data = m.epoch_engine[(addr - APF_EP_ENG_BASE(0)) / 0x10u][(addr & 0xFu) / 4u];
   else mapped = 0;
   if (!mapped) return 1;
-  if (m.boundary_seen && m.cycle - m.last_boundary <= LEVEL_SETTLE_CYCLES) return 2;
+  if (m.boundary_seen && m.cycle - m.last_boundary <= EPOCH_READ_CYCLES) return 2;
   return 0;
 }
 
@@ -362,7 +360,7 @@ static int read_register(uint32_t addr, uint32_t *data) {
     case APF_REG_STATUS: return status_read(data);
     case APF_REG_LEVELS:
       *data = levels_value();
-      if (m.boundary_seen && m.cycle - m.last_boundary <= LEVEL_SETTLE_CYCLES) return 2;
+      if (m.boundary_seen && m.cycle - m.last_boundary <= EPOCH_READ_CYCLES) return 2;
       return 0;
     case APF_REG_ISSUE: *data = m.issue; return 0;
     case APF_REG_AGE: *data = m.age; return 0;
@@ -526,7 +524,8 @@ static void stride_trigger(stride_entry_t *entry, uint64_t addr, int region_shif
   entry->ahead += count;
 }
 
-// Returns 1 when the access is covered: a hit that matches at the confidence threshold
+// Returns 1 when the access is covered: a hit that matches at the confidence
+// threshold with a stride shorter than its region
 static int stride_access(uint32_t hash, uint64_t addr, int large_page) {
   int set = (int)(hash & (STRIDE_SETS - 1));
   uint32_t tag = hash >> 5;
@@ -572,7 +571,8 @@ static int stride_access(uint32_t hash, uint64_t addr, int large_page) {
   entry->last = a24;
   if ((uint32_t)entry->conf < m.stride_cfg) return 0;
   stride_trigger(entry, addr, region_shift);
-  return 1;
+  int64_t magnitude = entry->stride < 0 ? -(int64_t)entry->stride : entry->stride;
+  return magnitude < (1ll << region_shift);
 }
 
 void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page) {
@@ -596,13 +596,12 @@ void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_p
   uint32_t hash = pc_hash(pc);
   int covered = 0;
   if (engine_enabled(APF_ENG_STRIDE)) covered = stride_access(hash, addr & ((1ull << 52) - 1), large_page);
-  if (covered) return;
 
   // Intake FIFOs, with the enables of this cycle
-  int miss_kind = kind == 1 || kind == 2;
-  if (miss_kind && engine_enabled(APF_ENG_STREAM)) intake_stage(APF_ENG_STREAM, line, hash, large_page);
-  if (engine_enabled(APF_ENG_SPATIAL)) intake_stage(APF_ENG_SPATIAL, line, hash, large_page);
-  if (miss_kind && engine_enabled(APF_ENG_CORR)) intake_stage(APF_ENG_CORR, line, hash, large_page);
+  int miss_kind = (kind == 1 || kind == 2) && !covered;
+  if (miss_kind && engine_enabled(APF_ENG_STREAM)) intake_stage(APF_ENG_STREAM, line, hash, large_page, 0);
+  if (engine_enabled(APF_ENG_SPATIAL)) intake_stage(APF_ENG_SPATIAL, line, hash, large_page, covered);
+  if (miss_kind && engine_enabled(APF_ENG_CORR)) intake_stage(APF_ENG_CORR, line, hash, large_page, 0);
 }
 
 // FEEDBACK CONTROLLER

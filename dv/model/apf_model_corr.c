@@ -69,7 +69,7 @@ void corr_pop(void) {
   int sweep = sweep_running(APF_ENG_CORR);
   int enabled = engine_enabled(APF_ENG_CORR);
   int slots = SLOTS_SKIPPED;
-  if (sweep && (enabled || SWEEP_DROPS_DISABLED_ACCESS)) intake_drop(APF_ENG_CORR);
+  if (sweep) intake_drop(APF_ENG_CORR);
   if (enabled && !sweep) {
     int distance = (int)APF_GET(engine_row(APF_ENG_CORR, entry.level), APF_ROW_DISTANCE);
     int trains = m.corr_history_count >= distance;

@@ -9,7 +9,7 @@ uint32_t pc_hash(uint64_t pc) {
 // STAGING
 // The push decision needs the FIFO as the pops of cycle p + 3 left it, so an
 // access waits here from its port cycle until the end of p + 3.
-void intake_stage(int engine, uint64_t line, uint32_t hash, int large_page) {
+void intake_stage(int engine, uint64_t line, uint32_t hash, int large_page, int covered) {
   intake_fifo_t *fifo = &m.intake[engine];
   intake_t *entry = &fifo->staged[(fifo->staged_head + fifo->staged_count++) % INTAKE_SLOTS];
   entry->line = line;
@@ -18,6 +18,7 @@ void intake_stage(int engine, uint64_t line, uint32_t hash, int large_page) {
   entry->large_page = (uint8_t)(large_page != 0);
   entry->region_2m = (uint8_t)APF_GET(m.ctrl, APF_CTRL_REGION_2M);
   entry->level = (uint8_t)m.level_active[engine];
+  entry->covered = (uint8_t)(covered != 0);
 }
 
 // PUSH AT THE END OF P + 3
@@ -28,8 +29,8 @@ void intake_push(void) {
       intake_t *entry = &fifo->staged[fifo->staged_head];
       if (entry->presented + INTAKE_PUSH_CYCLES != m.cycle) break;
       if (fifo->count >= INTAKE_DEPTH) {
-        counter_add(&m.engine_counter[e][ENG_INTAKE_DROP]);
-        m.last_event = m.cycle;
+        // The port cycle is the event cycle of this drop
+        counter_add_at(&m.engine_counter[e][ENG_INTAKE_DROP], entry->presented);
       } else {
         fifo->slot[(fifo->head + fifo->count++) % INTAKE_SLOTS] = *entry;
       }

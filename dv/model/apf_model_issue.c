@@ -581,7 +581,9 @@ void issue_flush(void) {
 void issue_disable(int engine) {
   for (uint64_t i = m.prediction_head; i < m.prediction_tail; i++) {
     prediction_t *prediction = prediction_at(i);
-    if (prediction->state == PRED_FIRM && prediction->engine == engine) prediction_set(prediction, PRED_OPTIONAL);
+    if (prediction->state != PRED_FIRM || prediction->engine != engine) continue;
+    if (DISABLE_FREES_ALL_CANDIDATES || prediction->cycle + DISABLE_PIPE_CYCLES >= m.cycle)
+      prediction_set(prediction, PRED_OPTIONAL);
   }
 }
 

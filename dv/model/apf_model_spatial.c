@@ -52,6 +52,7 @@ static void spatial_access(const intake_t *entry, allocation_t *allocation) {
     m.generation[found].used = ++m.generation_clock;
     return;
   }
+  if (entry->covered) return;
 
   generation_t *generation = &m.generation[generation_victim()];
   if (generation->valid) {
@@ -131,22 +132,21 @@ static void pattern_port(const allocation_t *allocation) {
 }
 
 // POP
-// Up to two accesses a cycle, but never two allocations
+// Up to two accesses a cycle, but never two allocations. Discarded and
+// dropped accesses allocate nothing, so they always pair.
 void spatial_cycle(void) {
   allocation_t allocation;
   memset(&allocation, 0, sizeof allocation);
   for (int k = 0; k < 2 && intake_ready(APF_ENG_SPATIAL); k++) {
     int sweep = sweep_running(APF_ENG_SPATIAL);
-    int enabled = engine_enabled(APF_ENG_SPATIAL);
-    int applies = enabled && !sweep;
-    if (k == 1 && applies) {
-      int allocates = generation_find(intake_peek(APF_ENG_SPATIAL)->line >> REGION_SHIFT) < 0;
-      int first_allocated = SPATIAL_PAIR_UNLESS_BOTH_ALLOCATE ? allocation.allocated : 1;
-      if (allocates && first_allocated) break;
+    int applies = engine_enabled(APF_ENG_SPATIAL) && !sweep;
+    if (k == 1 && applies && allocation.allocated) {
+      const intake_t *second = intake_peek(APF_ENG_SPATIAL);
+      if (!second->covered && generation_find(second->line >> REGION_SHIFT) < 0) break;
     }
 
     intake_t entry = intake_pop(APF_ENG_SPATIAL);
-    if (sweep && (enabled || SWEEP_DROPS_DISABLED_ACCESS)) intake_drop(APF_ENG_SPATIAL);
+    if (sweep) intake_drop(APF_ENG_SPATIAL);
     if (applies) spatial_access(&entry, &allocation);
   }
   m.intake[APF_ENG_SPATIAL].next_leave = m.cycle + 1;

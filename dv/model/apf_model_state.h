@@ -41,6 +41,8 @@
 #define CORR_CONF 1
 #define SPATIAL_SWEEP_CYCLES 2048
 #define CORR_SWEEP_CYCLES 4096
+#define COUNTER_LAG_CYCLES 4   // an event reaches its counter within this many cycles
+#define EPOCH_READ_CYCLES 8    // LEVELS and epoch reads this soon after a boundary may be old
 
 // MODEL CHOICES
 // Readings of open points and timing bounds, one switch each
@@ -49,13 +51,11 @@
 #define CHECK_WINDOW_CYCLES 48       // latest candidate check after its access
 #define CANDIDATE_MARGIN_CYCLES 128  // added to two queue age limits
 #define FREE_SLACK_CYCLES 4          // fill done this close before a check is ambiguous
-#define COUNTER_LAG_CYCLES 4         // an event reaches its counter within this many cycles
 #define FLUSH_PIPE_CYCLES 8          // accesses this close before a flush may survive it
 #define CAP_SLACK_CYCLES 3           // cap values this many cycles back still count
 #define LOAD_SLACK_CYCLES 4          // output register load before the handshake, exact mode
 #define TIMEOUT_SLACK_CYCLES 8       // timeout detection and free latency
 #define QUIET_CYCLES 32              // STATUS is checked after this many idle cycles
-#define LEVEL_SETTLE_CYCLES 8        // LEVELS is not checked this soon after a boundary
 #define QUEUE_SHARE_CYCLES 32        // later check for each further engine present
 #define CHECK_CYCLES (CHECK_WINDOW_CYCLES + QUEUE_SHARE_CYCLES * (ENGINE_COUNT - 1u))
 
@@ -65,20 +65,17 @@
 #define STREAM_ALLOC_CLEARS_ACTIVE 1    // a reallocated tracker starts inactive
 #define STREAM_ACTIVE_STICKY 1          // 0 clears active when conf falls below a raised C
 
-// Spatial engine readings
-// A pattern write drained in cycle c leaves at the end of c together with the
-// push of that cycle, so it makes room for the push.
-#define SPATIAL_PAIR_UNLESS_BOTH_ALLOCATE 1  // 0 pairs only when the second sets a bit
-
 // Correlation engine readings
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
 
-// Table sweep and epoch readings
-// Intake drops at the leave from the FIFO start their counter lag in the leave
-// cycle. The epoch registers are no counters, so only reset clears them.
-#define SWEEP_DROPS_DISABLED_ACCESS 1  // during the sweep a disabled engine's access is counted too
-#define SWEEP_STATUS_SLACK_CYCLES 2    // STATUS bit 8 is not checked this close to a sweep edge
-#define EPOCH_REGS_CLEARED_BY_CMD 0    // the clear-counters command leaves the epoch registers
+// Table sweep reading
+#define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
+
+// Disable reading
+// A disable empties the burst FIFO without counting, so a candidate of an
+// access older than 8 cycles can be lost as well when it still waits there.
+#define DISABLE_FREES_ALL_CANDIDATES 1  // 0 frees only those of the last 8 cycles' accesses
+#define DISABLE_PIPE_CYCLES 8
 
 // ENGINE COUNTER SLOTS
 enum { ENG_ISSUED, ENG_USEFUL, ENG_LATE, ENG_USELESS, ENG_INTAKE_DROP, ENG_SLOTS };
@@ -117,6 +114,7 @@ typedef struct {
   uint8_t large_page;
   uint8_t region_2m;  // region mode when the access was presented
   uint8_t level;
+  uint8_t covered;  // footprint update only
 } intake_t;
 
 // Accesses wait in the front end until the push at the end of p + 3
@@ -348,6 +346,7 @@ extern model_t m;
 uint32_t line_bucket(uint64_t line);
 void model_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
 void counter_add(uint32_t *counter);
+void counter_add_at(uint32_t *counter, uint64_t event_cycle);
 void epoch_add(uint32_t *count);
 int engine_enabled(int engine);
 int engine_adaptive(int engine);
@@ -372,7 +371,7 @@ int status_read(uint32_t *data);
 
 // INTAKE FIFOS AND TABLE SWEEP
 uint32_t pc_hash(uint64_t pc);
-void intake_stage(int engine, uint64_t line, uint32_t hash, int large_page);
+void intake_stage(int engine, uint64_t line, uint32_t hash, int large_page, int covered);
 void intake_push(void);
 int intake_ready(int engine);
 intake_t intake_pop(int engine);
