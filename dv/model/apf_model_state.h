@@ -43,6 +43,7 @@
 #define CORR_SWEEP_CYCLES 4096
 #define COUNTER_LAG_CYCLES 4   // an event reaches its counter within this many cycles
 #define EPOCH_READ_CYCLES 8    // LEVELS and epoch reads this soon after a boundary may be old
+#define DISABLE_PIPE_CYCLES 8  // candidates of accesses this soon before a disable may be lost
 
 // MODEL CHOICES
 // Readings of open points and timing bounds, one switch each
@@ -75,7 +76,6 @@
 // A disable empties the burst FIFO without counting, so a candidate of an
 // access older than 8 cycles can be lost as well when it still waits there.
 #define DISABLE_FREES_ALL_CANDIDATES 1  // 0 frees only those of the last 8 cycles' accesses
-#define DISABLE_PIPE_CYCLES 8
 
 // ENGINE COUNTER SLOTS
 enum { ENG_ISSUED, ENG_USEFUL, ENG_LATE, ENG_USELESS, ENG_INTAKE_DROP, ENG_SLOTS };

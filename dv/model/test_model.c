@@ -1415,6 +1415,295 @@ static void test_covered(void) {
   expect_read(0x250, 0, "covered: no stream intake drop");
 }
 
+// COVERED ACCESSES IN THE SPATIAL ENGINE
+#define STRIDE_SPATIAL 0xF53u
+#define STRIDE_CORR 0xF93u
+#define SPATIAL_OFF 0xF03u
+#define PC_S 0x5A40ull
+#define LOOP_LINE 0x800005ull
+#define DISTINCT_LINE 0x2000000ull
+
+static uint64_t distinct_index;
+
+// S walks back 4032 bytes an access, so from its third access on it is
+// covered, every access is in a page and a spatial region of its own, and
+// every stride candidate falls outside the page
+static uint64_t loop_line(int i) { return LOOP_LINE - 63 * (uint64_t)i; }
+
+static void loop_access(int lane, int i) { apf_model_train(lane, PC_S, loop_line(i) << 6, 0, 0); }
+
+// One hit on a PC and a spatial region of their own, never covered
+static void distinct_access(int lane) {
+  apf_model_train(lane, 0x200000 + 4 * distinct_index, (DISTINCT_LINE + 32 * distinct_index) << 6, 0, 0);
+  distinct_index++;
+}
+
+static void distinct_fillers(int count) {
+  for (int i = 0; i < count; i++) {
+    distinct_access(0);
+    end_cycle();
+  }
+}
+
+static void start_covered(uint32_t ctrl, int exact) {
+  start_after_sweep(ctrl, exact);
+  distinct_index = 0;
+}
+
+// X is held when the covered access arrives as its oldest entry: the access
+// sets bit 7 and saves X from the next replacement, so P's touch at 9 lands in X
+static void test_covered_footprint(void) {
+  uint64_t x = loop_line(2) & ~31ull;
+  start_covered(STRIDE_SPATIAL, 1);
+  touch(PC_S, loop_line(0), 0);
+  touch(PC_S, loop_line(1), 0);
+  touch(PC_P, x + 2, 0);
+  distinct_fillers(63);
+  touch(PC_S, loop_line(2), 0);
+  distinct_fillers(1);
+  touch(PC_P, x + 9, 0);
+  distinct_fillers(64);
+  touch(PC_P, SPATIAL_R2 + 2, 0);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 2, "covered footprint: bits 7 and 9 replayed");
+  expect(issue_from(SPATIAL_R2 + 7, 2, 2) == 0, "covered footprint: bit set by the covered access");
+  expect(issue_from(SPATIAL_R2 + 9, 2, 2) == 0, "covered footprint: entry kept as most recently used");
+
+  // Covered accesses to regions not held leave the table as it was, so R1 is
+  // still there for P's touch at 7
+  start_covered(STRIDE_SPATIAL, 1);
+  spatial_learn();
+  distinct_fillers(61);
+  touch(PC_S, loop_line(0), 0);
+  touch(PC_S, loop_line(1), 0);
+  for (int i = 2; i < 6; i++) touch(PC_S, loop_line(i), 0);
+  touch(PC_P, SPATIAL_R1 + 7, 0);
+  distinct_fillers(64);
+  touch(PC_P, SPATIAL_R2 + 5, 0);
+  idle(4);
+  expect_value((uint64_t)outstanding(), 6, "covered footprint: no allocation, R1 kept");
+  static const int order[] = {6, 7, 3, 9, 1, 20};
+  int errors = 0;
+  for (int i = 0; i < 6; i++) errors += issue_from(SPATIAL_R2 + (uint64_t)order[i], 2, 2) != 0;
+  expect_value((uint64_t)errors, 0, "covered footprint: R1 with bit 7 replayed in order");
+}
+
+// Covered accesses enter the spatial intake FIFO
+static void test_covered_intake(void) {
+  start(0);
+  write_cycle(0x008, STRIDE_SPATIAL);
+  for (int i = 0; i < 4; i++) {
+    loop_access(0, i);
+    end_cycle();
+  }
+  expect_read(0x290, 4, "covered intake: sweep drops count covered accesses");
+
+  // Two allocations a cycle fill the FIFO, and lane 1 finds it full from p = 7
+  start_covered(STRIDE_SPATIAL, 0);
+  touch(PC_S, loop_line(0), 0);
+  touch(PC_S, loop_line(1), 0);
+  idle(10);
+  for (int p = 0; p < 9; p++) {
+    distinct_access(0);
+    if (p < 7) distinct_access(1);
+    else loop_access(1, p - 5);
+    end_cycle();
+  }
+  expect_read(0x290, 2, "covered intake: covered accesses that find the FIFO full are counted");
+
+  // A covered access pairs with an allocation in either order
+  for (int variant = 0; variant < 2; variant++) {
+    start_covered(STRIDE_SPATIAL, 1);
+    spatial_learn();
+    touch(PC_S, loop_line(0), 0);
+    touch(PC_S, loop_line(1), 0);
+    distinct_fillers(62);
+    idle(20);
+    if (variant == 0) {
+      loop_access(0, 2);
+      apf_model_train(1, PC_P, (SPATIAL_R2 + 5) << 6, 0, 0);
+      end_cycle();
+      idle(2);
+      expect_value((uint64_t)outstanding(), 0, "covered pairs: nothing before p + 4");
+      end_cycle();
+      expect_value((uint64_t)outstanding(), 5, "covered pairs: covered access and allocation leave in p + 4");
+      end_cycle();
+      expect_replay(SPATIAL_R2, "covered pairs: replay after a pair");
+      continue;
+    }
+    distinct_access(0);
+    loop_access(1, 2);
+    end_cycle();
+    touch(PC_P, SPATIAL_R2 + 5, 0);
+    idle(2);
+    expect_value((uint64_t)outstanding(), 0, "covered pairs: next allocation not before p + 5");
+    end_cycle();
+    expect_value((uint64_t)outstanding(), 5, "covered pairs: allocation after a pair with a covered access in p + 5");
+    end_cycle();
+    expect_replay(SPATIAL_R2, "covered pairs: replay after the pair");
+  }
+
+  // The covered second of an allocation leaves in p + 4, before a flush acting
+  // in p + 5, so the sweep does not drop it
+  start_covered(STRIDE_SPATIAL, 0);
+  touch(PC_S, loop_line(0), 0);
+  touch(PC_S, loop_line(1), 0);
+  idle(10);
+  distinct_access(0);
+  loop_access(1, 2);
+  end_cycle();
+  idle(3);
+  write_cycle(0x00C, 0x1);
+  expect_read(0x290, 0, "covered pairs: covered second leaves with an allocation before the flush");
+}
+
+// A loop of four misses, then its second line again on another PC: the
+// correlation engine predicts the third when the loop stayed uncovered
+static void run_region_stride(uint32_t ctrl, int large_page, int64_t step, int learns, const char *name) {
+  uint64_t first = 0x3000000 + 10;
+  char text[96];
+  start_covered(ctrl, 1);
+  corr_row(0x10201);
+  for (int i = 0; i < 4; i++) {
+    apf_model_train(0, PC_S, (first + (uint64_t)(step * i)) << 6, 1, large_page);
+    end_cycle();
+  }
+  distinct_fillers(32);
+  apf_model_train(0, PC_P, (first + (uint64_t)step) << 6, 1, large_page);
+  end_cycle();
+  idle(6);
+  snprintf(text, sizeof text, "%s: correlation candidates", name);
+  expect_value((uint64_t)outstanding(), (uint64_t)learns, text);
+  if (!learns) return;
+  snprintf(text, sizeof text, "%s: third line of the loop", name);
+  expect(issue_from(first + (uint64_t)(2 * step), 3, 1) == 0, text);
+}
+
+static void test_covered_region(void) {
+  run_region_stride(STRIDE_CORR, 0, 64, 1, "covered region: stride 4 KiB in a 4 KiB region stays uncovered");
+  run_region_stride(STRIDE_CORR, 0, 63, 0, "covered region: stride 4032 B is covered");
+  run_region_stride(STRIDE_CORR, 1, -32768, 1, "covered region: stride -2 MiB in a 2 MiB region is uncovered");
+  run_region_stride(STRIDE_CORR, 1, -32767, 0, "covered region: stride 64 B short of -2 MiB is covered");
+  run_region_stride(STRIDE_CORR & ~0x2u, 1, 64, 1, "covered region: large page in 4 KiB region mode");
+}
+
+// DISABLE IN MID-OPERATION
+static void test_disable(void) {
+  // The active generation table survives a disable
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  idle(10);
+  write_cycle(0x008, SPATIAL_OFF);
+  idle(10);
+  write_cycle(0x008, SPATIAL_ONLY);
+  spatial_fillers(64);
+  touch(PC_P, SPATIAL_R2 + 5, 0);
+  idle(4);
+  expect_replay(SPATIAL_R2, "disable: generation kept");
+
+  // R1's write is still buffered when the disable acts
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  spatial_fillers(64);
+  idle(3);
+  write_cycle(0x008, SPATIAL_OFF);
+  idle(20);
+  write_cycle(0x008, SPATIAL_ONLY);
+  idle(5);
+  touch(PC_P, SPATIAL_R2 + 5, 0);
+  idle(4);
+  expect_replay(SPATIAL_R2, "disable: buffered write kept");
+
+  // With the table full, four writes in q + 4 .. q + 7 fill the buffer. The
+  // engine is disabled in q + 9 only, and the buffer drains then, so the writes
+  // of q + 10 and q + 11 find room.
+  start_after_sweep(SPATIAL_ONLY, 0);
+  spatial_fillers(64);
+  idle(20);
+  for (int i = 0; i < 4; i++) touch(PC_Q, SPATIAL_FILL + 32 * (uint64_t)(64 + i), 0);
+  idle(2);
+  for (int i = 4; i < 6; i++) touch(PC_Q, SPATIAL_FILL + 32 * (uint64_t)(64 + i), 0);
+  write_cycle(0x008, SPATIAL_OFF);
+  write_cycle(0x008, SPATIAL_ONLY);
+  idle(20);
+  expect_read(0x31C, 0, "disable: the write buffer drains while the engine is disabled");
+
+  // Correlation history and successors survive disables
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  touch(PC_P, CORR_BASE, 1);
+  idle(10);
+  write_cycle(0x008, SPATIAL_OFF);
+  idle(10);
+  write_cycle(0x008, CORR_ONLY);
+  touch(PC_P, CORR_BASE + 1, 1);
+  corr_forget();
+  write_cycle(0x008, SPATIAL_OFF);
+  idle(10);
+  write_cycle(0x008, CORR_ONLY);
+  touch(PC_P, CORR_BASE, 1);
+  idle(6);
+  expect_value((uint64_t)outstanding(), 1, "disable: correlation history and table kept");
+  expect(issue_from(CORR_BASE + 1, 3, 1) == 0, "disable: successor learned across the disable");
+
+  // Candidates of an access that left just before the disable may still issue
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  spatial_fillers(64);
+  touch(PC_P, SPATIAL_R2 + 5, 0);
+  idle(3);
+  expect_value((uint64_t)outstanding(), 5, "disable: replay before the disable");
+  write_cycle(0x008, SPATIAL_OFF);
+  expect_value((uint64_t)outstanding(), 0, "disable: candidates become optional");
+  expect(issue_from(SPATIAL_R2 + 6, 2, 2) == 0, "disable: optional candidate may issue");
+
+  // Sweep drops count while the engine is disabled
+  start(0);
+  write_cycle(0x008, SPATIAL_ONLY);
+  touch(PC_P, SPATIAL_R1, 0);
+  write_cycle(0x008, SPATIAL_OFF);
+  expect_read(0x290, 1, "disable: spatial sweep drop of a disabled engine");
+  start(0);
+  write_cycle(0x008, CORR_ONLY);
+  touch(PC_P, CORR_BASE, 1);
+  write_cycle(0x008, SPATIAL_OFF);
+  expect_read(0x2D0, 1, "disable: correlation sweep drop of a disabled engine");
+}
+
+// COUNTER EVENT CYCLES
+static void expect_settled(uint32_t addr, uint32_t want, int lead, const char *name) {
+  uint32_t data;
+  char text[96];
+  idle(lead - 1);
+  snprintf(text, sizeof text, "%s: open one cycle early", name);
+  expect_value((uint64_t)read_status(addr, &data), 2, text);
+  snprintf(text, sizeof text, "%s: settled", name);
+  expect_value((uint64_t)read_status(addr, &data), 0, text);
+  expect_value(data, want, text);
+}
+
+static void test_event_cycles(void) {
+  // A full-FIFO drop counts from its port cycle p = 7
+  start_covered(SPATIAL_ONLY, 0);
+  for (int p = 0; p < 8; p++) {
+    distinct_access(0);
+    distinct_access(1);
+    end_cycle();
+  }
+  expect_settled(0x290, 1, 4, "event cycle: full-FIFO drop in p + 5");
+
+  // A sweep drop counts from its leave cycle p + 4
+  start(0);
+  write_cycle(0x008, SPATIAL_ONLY);
+  touch(PC_P, SPATIAL_R1, 0);
+  expect_settled(0x290, 1, 8, "event cycle: sweep drop in p + 9");
+
+  // A pattern write drop counts from the leave of the allocation in p + 4
+  start_after_sweep(SPATIAL_ONLY, 0);
+  spatial_fillers(64 + 8);
+  expect_settled(0x31C, 4, 8, "event cycle: pattern write drop in p + 9");
+}
+
 // Stream exit in p + 4 exactly
 static void test_stream_exit(void) {
   uint64_t b = REGION_LINE + 40;
@@ -1444,6 +1733,13 @@ static void test_epoch_registers(void) {
     if (cycle == 0) mesh_level = 0;
   }
   expect_value((uint64_t)apf_model_level(0), 3, "epoch: useless counts stay out of the level rules");
+
+  // Reads in b + 1 .. b + 8 may return the old value, b being the boundary cycle
+  uint32_t data;
+  idle(7);
+  expect_value((uint64_t)read_status(0x400, &data), 2, "epoch: register open in b + 8");
+  expect_value((uint64_t)read_status(0x014, &data), 0, "epoch: LEVELS settled in b + 9");
+  expect_value(data, 0x2223, "epoch: LEVELS value in b + 9");
   idle(10);
   static const uint32_t expected[][2] = {
       {0x400, 40}, {0x404, 50}, {0x408, 10}, {0x40C, 40}, {0x43C, 3},
@@ -1454,6 +1750,24 @@ static void test_epoch_registers(void) {
     snprintf(name, sizeof name, "epoch register 0x%03x", expected[i][0]);
     expect_read(expected[i][0], expected[i][1], name);
   }
+
+  // Only reset clears the epoch registers
+  write_cycle(0x00C, 0x2);
+  expect_read(0x318, 0, "epoch: counters cleared");
+  expect_read(0x400, 40, "epoch: clear-counters keeps the epoch registers");
+  expect_read(0x448, 1, "epoch: clear-counters keeps the mesh load");
+  write_cycle(0x00C, 0x1);
+  expect_read(0x440, 20, "epoch: flush keeps the epoch registers");
+  start(0);
+  expect_read(0x400, 0, "epoch: reset clears the epoch registers");
+
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch(40, 0, 0, 0, 0);
+  idle(7);
+  expect_value((uint64_t)read_status(0x014, &data), 2, "epoch: LEVELS open in b + 8");
+  expect_value((uint64_t)read_status(0x400, &data), 0, "epoch: register settled in b + 9");
+  expect_value(data, 40, "epoch: register value in b + 9");
 }
 
 // THROUGHPUT
@@ -1519,6 +1833,11 @@ int main(void) {
   test_corr_same_index();
   test_corr_exit();
   test_sweep();
+  test_covered_footprint();
+  test_covered_intake();
+  test_covered_region();
+  test_disable();
+  test_event_cycles();
   test_epoch_registers();
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
