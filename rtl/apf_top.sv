@@ -141,12 +141,25 @@ module apf_top
   assign table_events[EngStream] = '0;
 
   // SPATIAL ENGINE
-  assign intake_pop[EngSpatial] = '0;
-  assign cand_valid[EngSpatial] = 1'b0;
-  assign cand[EngSpatial] = '0;
-  assign burst_events[EngSpatial] = '0;
-  assign table_events[EngSpatial] = '0;
-  assign spatial_sweep_busy = 1'b0;
+  apf_spatial #(
+      .Cfg(Cfg)
+  ) u_spatial (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .intake_valid_i(intake_valid[EngSpatial]),
+      .intake_i      (intake[EngSpatial]),
+      .intake_pop_o  (intake_pop[EngSpatial]),
+      .settings_i    (settings),
+      .cmd_i         (cmd),
+      .level_i       (level),
+      .tick_i        (tick),
+      .cand_valid_o  (cand_valid[EngSpatial]),
+      .cand_o        (cand[EngSpatial]),
+      .cand_ready_i  (cand_ready[EngSpatial]),
+      .events_o      (burst_events[EngSpatial]),
+      .table_events_o(table_events[EngSpatial]),
+      .sweep_busy_o  (spatial_sweep_busy)
+  );
 
   // CORRELATION ENGINE
   assign intake_pop[EngCorr] = '0;
