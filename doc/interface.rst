@@ -377,12 +377,17 @@ one candidate. Every candidate carries confidence 2 and the trigger's page or
 region, which always contains it.
 
 The engine takes accesses from its intake FIFO in order, up to two a cycle.
-Two leave together unless both would allocate (the second's region is in the
-table after the first's update, or both only set bits). An access presented in
+The oldest access leaves in every cycle in which the FIFO is not empty, and
+the second oldest leaves with it unless both would allocate (the second's
+region is in the table after the first's update, or both only set bits), so
+the FIFO's timing is a function of the access sequence. An access presented in
 port cycle ``p`` leaves in cycle ``c >= p + 4`` and uses the settings written
 before cycle ``c``. An access that leaves while the engine is disabled is
 discarded, and during the table sweep (see below) it is dropped and counted in
-the engine's intake drops. A discarded or dropped access allocates nothing.
+the engine's intake drops. A discarded or dropped access allocates nothing, so
+two accesses leave together in every such cycle. When the first access of a
+pair touches the LRU entry, the second's allocation replaces the entry that is
+then the least recently used.
 
 The pattern history table's port is shared by reads, writes and the sweep, with
 these timings:
