@@ -58,9 +58,9 @@ module apf_spatial
   } generation_t;
 
   typedef struct packed {
-    logic                    valid;
-    logic [PatternTagW-1:0]  tag;
-    logic [RegionLines-1:0]  pattern;
+    logic                   valid;
+    logic [PatternTagW-1:0] tag;
+    logic [RegionLines-1:0] pattern;
   } word_t;
 
   typedef struct packed {
@@ -77,7 +77,7 @@ module apf_spatial
     logic [DistW-1:0]        distance;
     logic [LimitW-1:0]       limit;
     fill_e                   fill;
-    logic                    sampled;  // adaptive at level 0
+    logic                    sampled;       // adaptive at level 0
     logic [SampleShiftW-1:0] level0_shift;
   } lookup_t;
 
@@ -119,12 +119,12 @@ module apf_spatial
   function automatic logic [OrderW-1:0] order_of(input logic [RegionLines-1:0] pattern,
                                                  input logic [RegionOffW-1:0] t,
                                                  input logic [DistW-1:0] distance);
-    logic [OrderW-1:0] result;
+    logic [  OrderW-1:0] result;
     logic [RegionOffW:0] up;
     logic [RegionOffW:0] down;
     result = '0;
     for (int k = 1; k <= Reach; k++) begin
-      up = {1'b0, t} + (RegionOffW + 1)'(k);
+      up   = {1'b0, t} + (RegionOffW + 1)'(k);
       down = {1'b0, t} - (RegionOffW + 1)'(k);
       if (DistW'(k) <= distance) begin
         result[2*k-2] = !up[RegionOffW] && pattern[up[RegionOffW-1:0]];
@@ -166,10 +166,10 @@ module apf_spatial
     logic [PcHashW-1:0] full_hash;
     /* verilator lint_on UNUSEDSIGNAL */
     assign full_hash = pc_hash(intake_i[k].pc);
-    assign line[k] = line_of(intake_i[k].addr);
+    assign line[k]   = line_of(intake_i[k].addr);
     assign region[k] = line[k][LineW-1:RegionOffW];
     assign offset[k] = line[k][RegionOffW-1:0];
-    assign hash[k] = full_hash[HashKeptW-1:0];
+    assign hash[k]   = full_hash[HashKeptW-1:0];
     for (genvar r = 0; r < Regions; r++) begin : g_match
       assign match[k][r] = valid_q[r] && (generation_q[r].region == region[k]);
     end
@@ -396,7 +396,7 @@ module apf_spatial
   end
 
   // The newest buffered write of the index answers the read.
-  logic buffer_hit;
+  logic  buffer_hit;
   word_t buffer_word;
 
   always_comb begin : p_search
@@ -582,8 +582,11 @@ module apf_spatial
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc0 && alloc1));
 
   a_slots_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!apply[0] || $onehot(slot0)) && (!apply[1] || $onehot(slot1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!apply[0] || $onehot(
+      slot0
+  )) && (!apply[1] || $onehot(
+      slot1
+  )));
 
   a_oldest_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(oldest) && $onehot(second));
@@ -599,8 +602,7 @@ module apf_spatial
                    buffer_count_q <= BufferCountW'(BufferDepth));
 
   a_buffer_empty_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sweep_active_q |-> buffer_count_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_active_q |-> buffer_count_q == '0);
 
   // Regions in the table are unique.
   logic duplicate;
@@ -626,8 +628,9 @@ module apf_spatial
   end
 
   a_events_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$isunknown({intake_pop_o, cand_valid_o, events_o, table_events_o, sweep_busy_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {intake_pop_o, cand_valid_o, events_o, table_events_o, sweep_busy_o}
+  ));
 `endif
 
 endmodule

@@ -19,12 +19,12 @@ module apf_spatial_burst
     input logic [AgeW-1:0] age_limit_i,
 
     // BURST IN
-    input logic                   push_i,
-    input logic [      LineW-1:0] trigger_line_i,
-    input logic [     OrderW-1:0] order_i,         // bit 2k-2 is offset t+k, bit 2k-1 is t-k
-    input logic [     LimitW-1:0] limit_i,
-    input logic                   region_2m_i,
-    input fill_e                  fill_i,
+    input logic               push_i,
+    input logic  [ LineW-1:0] trigger_line_i,
+    input logic  [OrderW-1:0] order_i,         // bit 2k-2 is offset t+k, bit 2k-1 is t-k
+    input logic  [LimitW-1:0] limit_i,
+    input logic               region_2m_i,
+    input fill_e              fill_i,
 
     // CANDIDATES OUT
     output logic  cand_valid_o,
@@ -42,8 +42,8 @@ module apf_spatial_burst
 
   typedef struct packed {
     logic [LineW-1:0]  trigger_line;
-    logic [OrderW-1:0] order;  // candidates not yet presented
-    logic [LimitW-1:0] left;   // candidates the count limit still allows
+    logic [OrderW-1:0] order;         // candidates not yet presented
+    logic [LimitW-1:0] left;          // candidates the count limit still allows
     logic              region_2m;
     fill_e             fill;
     logic [AgeW-1:0]   age;
@@ -72,7 +72,7 @@ module apf_spatial_burst
       below[j] = below[j-1] || order[j-1];
     end
     first = order & ~below;
-    rank = '0;
+    rank  = '0;
     for (int j = 0; j < OrderW; j++) begin
       if (first[j]) rank = rank | RankW'(j);
     end
@@ -134,7 +134,7 @@ module apf_spatial_burst
   // Room is counted before this cycle's pop, as in the other burst FIFOs.
   logic write;
 
-  assign write = push_i && enable_i && !flush_i && (used_q != UsedW'(Depth));
+  assign write  = push_i && enable_i && !flush_i && (used_q != UsedW'(Depth));
   assign drop_o = push_i && enable_i && !flush_i && (used_q == UsedW'(Depth));
 
   // POINTERS

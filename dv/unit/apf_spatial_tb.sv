@@ -151,7 +151,7 @@ module apf_spatial_tb;
   function automatic void model_reset();
     foreach (m_valid[r]) begin
       m_valid[r] = 1'b0;
-      m_used[r] = 0;
+      m_used[r]  = 0;
     end
     foreach (m_sram[i]) m_sram[i] = '{valid: 1'b0, tag: 0, pattern: '0};
     m_clock = 0;
@@ -176,7 +176,7 @@ module apf_spatial_tb;
     logic [LevelW-1:0] value;
     value = level[access.gen][EngSpatial];
     if (!settings.engine[EngSpatial].adaptive) return settings.engine[EngSpatial].static_row;
-    return settings.engine[EngSpatial].rows[(value > 4) ? 4 : value];
+    return settings.engine[EngSpatial].rows[(value>4)?4 : value];
   endfunction
 
   function automatic int find(input longint region);
@@ -212,7 +212,7 @@ module apf_spatial_tb;
     r = choose();
     if (m_valid[r]) begin
       m_buffer.push_back('{index: index_of(m_hash[r], m_offset[r]), tag: m_hash[r] >> 6,
-                           pattern: m_footprint[r]});
+                         pattern: m_footprint[r]});
       if (m_buffer.size() > BufferDepth) begin
         void'(m_buffer.pop_front());
         pattern_drops_model++;
@@ -295,14 +295,15 @@ module apf_spatial_tb;
       bit drop;
 
       checked_cycles++;
-      flush = cmd.flush;
+      flush  = cmd.flush;
       enable = settings.engine[EngSpatial].enable;
       if (flush) begin
         m_sweep = 1'b1;
         m_sweep_index = 0;
       end
       sweeping = m_sweep;
-      if (sweep_busy !== sweeping) mismatch($sformatf("sweep busy %b, model %b", sweep_busy, sweeping));
+      if (sweep_busy !== sweeping)
+        mismatch($sformatf("sweep busy %b, model %b", sweep_busy, sweeping));
       if (sweep_busy) sweep_cycles++;
 
       // Pattern table port
@@ -330,13 +331,13 @@ module apf_spatial_tb;
           // The first allocates, so the second leaves only when its region is in the table after
           // the first's update.
           bit found_after;
-          found_after = (longint'(line_of(fifo[1].addr)) >> RegionOffW)
-              == (longint'(line_of(fifo[0].addr)) >> RegionOffW);
+          found_after = (longint'(line_of(fifo[1].addr)) >> RegionOffW) ==
+              (longint'(line_of(fifo[0].addr)) >> RegionOffW);
           if (!found_after && !would_allocate(fifo[1])) begin
             int victim;
             victim = choose();
-            found_after = !(m_valid[victim]
-                            && (m_region[victim] == (longint'(line_of(fifo[1].addr)) >> RegionOffW)));
+            found_after = !(m_valid[victim] &&
+                            (m_region[victim] == (longint'(line_of(fifo[1].addr)) >> RegionOffW)));
           end
           take[1] = found_after;
         end
@@ -370,8 +371,13 @@ module apf_spatial_tb;
             || (longint'(cand.trigger_line) != m_burst[0].trigger) || (cand.fill != m_burst[0].fill)
             || (cand.conf != SpatialConf) || (cand.source != EngSpatial)
             || (cand.region_2m != m_burst[0].region_2m) || cand.no_limit) begin
-          mismatch($sformatf("candidate %h fill %0d, model %h fill %0d", cand.line, cand.fill,
-                             m_burst[0].lines[0], m_burst[0].fill));
+          mismatch($sformatf(
+                   "candidate %h fill %0d, model %h fill %0d",
+                   cand.line,
+                   cand.fill,
+                   m_burst[0].lines[0],
+                   m_burst[0].fill
+                   ));
         end
       end
       fire = live && !expired && cand_ready;
@@ -393,7 +399,7 @@ module apf_spatial_tb;
           launch_t launch;
           bit pass;
           launch = m_launch.pop_front();
-          pass = 1'b1;
+          pass   = 1'b1;
           if (flush) continue;
           if (launch.lookup.sampled) begin
             pass = m_sample == 0;
@@ -417,9 +423,14 @@ module apf_spatial_tb;
       burst_drops += int'(events.burst_drop);
       age_outs += int'(events.burst_age_out);
       if ((sweep_drops != sweep_drops_model) || (pattern_drops != pattern_drops_model)) begin
-        mismatch($sformatf("sweep drops %0d model %0d, pattern drops %0d model %0d", sweep_drops,
-                           sweep_drops_model, pattern_drops, pattern_drops_model));
-        sweep_drops = sweep_drops_model;
+        mismatch($sformatf(
+                 "sweep drops %0d model %0d, pattern drops %0d model %0d",
+                 sweep_drops,
+                 sweep_drops_model,
+                 pattern_drops,
+                 pattern_drops_model
+                 ));
+        sweep_drops   = sweep_drops_model;
         pattern_drops = pattern_drops_model;
       end
     end
@@ -475,8 +486,7 @@ module apf_spatial_tb;
   endfunction
 
   // Queues accesses at the falling edge, so they are heads from the next cycle on.
-  task automatic send(input logic [PcW-1:0] pc, input logic [LineW-1:0] line,
-                      input bit gen = 1'b0);
+  task automatic send(input logic [PcW-1:0] pc, input logic [LineW-1:0] line, input bit gen = 1'b0);
     @(negedge clk);
     fifo.push_back(access_of(pc, line, AccMiss, gen));
     intake_valid = heads_valid();
@@ -733,7 +743,7 @@ module apf_spatial_tb;
 
     // Disabling empties the burst FIFO without counting and discards what leaves the intake.
     start("engine off");
-    settings.engine[EngSpatial].adaptive = 1'b0;
+    settings.engine[EngSpatial].adaptive   = 1'b0;
     settings.engine[EngSpatial].static_row = '{distance: 64, degree: 8, l2_fill: 1'b1};
     for (int o = 0; o < RegionLines; o++) send(PcA, at(1400, o));
     fill_table(0, Regions, PcFiller);
@@ -750,7 +760,8 @@ module apf_spatial_tb;
     check("disabled engine empties its intake two a cycle", fifo.size() == 0);
     cand_ready = 1'b1;
     idle(10);
-    check("disabled engine gives nothing", (seen.size() == 0) && (burst_drops == 0) && (age_outs == 0));
+    check("disabled engine gives nothing",
+          (seen.size() == 0) && (burst_drops == 0) && (age_outs == 0));
     settings.engine[EngSpatial].enable = 1'b1;
     send(PcA, at(1410, 0));
     settle();
@@ -838,8 +849,9 @@ module apf_spatial_tb;
     cand_ready = 1'b1;
     settings.engine[EngSpatial].enable = 1'b1;
     settle();
-    $display("apf_spatial_tb: random traffic: %0d accesses, %0d pairs, %0d triggers, %0d candidates, %0d pattern drops, %0d burst drops, %0d age-outs",
-             count, pairs, triggers, seen.size(), pattern_drops, burst_drops, age_outs);
+    $display(
+        "apf_spatial_tb: random traffic: %0d accesses, %0d pairs, %0d triggers, %0d candidates, %0d pattern drops, %0d burst drops, %0d age-outs",
+        count, pairs, triggers, seen.size(), pattern_drops, burst_drops, age_outs);
     check("random traffic gives candidates and pairs", (seen.size() != 0) && (pairs != 0));
 
     check("every cycle equals the model", (mismatches == 0) && (checked_cycles != 0));
