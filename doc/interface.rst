@@ -401,6 +401,8 @@ the settings written before cycle ``c``. An access that leaves while the engine
 is disabled is discarded, and during the table sweep (see below) it is dropped
 and counted in the engine's intake drops. A discarded or dropped access
 allocates nothing, so two of them leave together.
+When the first access of a pair touches the LRU entry, the second's allocation
+replaces the entry that is then the least recently used.
 
 The pattern history table's port is shared by reads, writes and the sweep, with
 these timings:
