@@ -5,6 +5,8 @@ rtl/apf_burst.sv
 rtl/apf_train.sv
 rtl/apf_stride.sv
 rtl/apf_stream.sv
+rtl/apf_corr_burst.sv
+rtl/apf_corr.sv
 rtl/apf_pending.sv
 rtl/apf_inflight.sv
 rtl/apf_issue.sv
