@@ -4,7 +4,7 @@ BUILD := build
 export TMPDIR := /tmp
 
 VERILATOR := verilator
-UNIT_TESTS := stride stream issue
+UNIT_TESTS := stride stream issue corr
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
 .PHONY: ci lint elab test unit model-test mutants traces clean

@@ -69,14 +69,12 @@ module apf_corr
     logic [LineW-1:0]        line;
     key_t                    key;
     logic                    adjacent;      // distance 1, trained from the held entry
-    logic [DistW-1:0]        distance;
     logic                    pair;          // degree 2 or more
     fill_e                   fill;
     logic                    sampled;       // adaptive at level 0
     logic [SampleShiftW-1:0] level0_shift;
   } access_t;
 
-  // The successor is P's access; this stage also carries the line it trains.
   typedef struct packed {
     access_t access;
     logic    train;  // the history held at least distance lines
@@ -117,8 +115,8 @@ module apf_corr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // TABLE SWEEP
-  // The sweep owns the SRAM port while it runs. A flush restarts it at entry 0 in the flush cycle
-  // and ends every access in the pipeline, so nothing else asks for the port in those cycles.
+  // A flush restarts the sweep at entry 0 in the flush cycle and ends every access in the pipeline,
+  // so nothing else asks for the port while it runs.
   logic flush;
   logic sweep_q;
   logic [IndexW-1:0] sweep_index_q;
@@ -141,6 +139,11 @@ module apf_corr
     end
   end
 
+  // HISTORY
+  key_t [History-1:0] history_q;
+  logic [SlotW-1:0] newest_q;  // slot of the most recent line
+  logic [FillW-1:0] filled_q;
+
   // STAGE 0: EXIT
   // The next access may leave one cycle after a dropped or discarded one, two after one applied
   // at distance 1 and three after one applied at a larger distance.
@@ -150,7 +153,7 @@ module apf_corr
   logic [1:0] wait_q;
   logic pop;
   logic apply;
-  access_t access_s0;
+  work_t work_s0;
 
   assign engine = settings_i.engine[EngCorr];
   assign level = level_i[intake_i.gen][EngCorr];
@@ -163,30 +166,36 @@ module apf_corr
   assign table_events_o.sweep_drop = {1'b0, pop && sweeping};
   assign table_events_o.pattern_drop = 1'b0;
 
+  // P is looked up at exit, so its index can go into the port register for the first slot.
   always_comb begin : p_access
-    access_s0.line = line_of(intake_i.addr);
-    access_s0.key = key_of(access_s0.line);
-    access_s0.adjacent = row.distance <= DistW'(1);
-    access_s0.distance = row.distance;
-    access_s0.pair = row.degree >= DegW'(2);
-    access_s0.fill = (row.l2_fill && (CorrConf >= settings_i.l2_fill_threshold)) ? FillL2 : FillLlc;
-    access_s0.sampled = engine.adaptive && (level == '0);
-    access_s0.level0_shift = settings_i.level0_shift;
+    logic [SlotW-1:0] slot;
+    work_s0.access.line = line_of(intake_i.addr);
+    work_s0.access.key = key_of(work_s0.access.line);
+    work_s0.access.adjacent = row.distance <= DistW'(1);
+    work_s0.access.pair = row.degree >= DegW'(2);
+    work_s0.access.fill = (row.l2_fill && (CorrConf >= settings_i.l2_fill_threshold))
+        ? FillL2 : FillLlc;
+    work_s0.access.sampled = engine.adaptive && (level == '0);
+    work_s0.access.level0_shift = settings_i.level0_shift;
+    slot = newest_q - SlotW'(row.distance - 1'b1);
+    work_s0.train = {1'b0, filled_q} >= (FillW + 1)'(row.distance);
+    work_s0.past = history_q[slot];
+    work_s0.same = work_s0.past.index == work_s0.access.key.index;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_wait
     if (!rst_ni) begin
       wait_q <= '0;
     end else if (pop) begin
-      wait_q <= !apply ? 2'd0 : (access_s0.adjacent ? 2'd1 : 2'd2);
+      wait_q <= !apply ? 2'd0 : (work_s0.access.adjacent ? 2'd1 : 2'd2);
     end else if (wait_q != '0) begin
       wait_q <= wait_q - 1'b1;
     end
   end
 
-  // PIPELINE VALID BITS
-  // A adjacent access reads M in stage 1, writes P in stage 2 and predicts in stage 3. A far access
-  // reads P in stage 1, reads M in stage 2, writes P in stage 3 and predicts in stage 4. Reading P
+  // PIPELINE
+  // An adjacent access reads M in slot 1, writes P in slot 2 and predicts in stage 3. A far access
+  // reads P in slot 1, reads M in slot 2, writes P in slot 3 and predicts in stage 4. Reading P
   // first leaves a full cycle between its read data register and the write.
   logic valid_s1_q;
   logic valid_s2_q;
@@ -196,52 +205,18 @@ module apf_corr
   logic live_s2;
   logic live_s3;
   logic live_s4;
+  work_t work_s1_q;
+  work_t work_s2_q;
+  work_t work_s3_q;
+  // The last stages read only part of the access.
+  /* verilator lint_off UNUSEDSIGNAL */
+  access_t access_s4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign live_s1 = valid_s1_q && !flush;
   assign live_s2 = valid_s2_q && !flush;
   assign live_s3 = valid_s3_q && !flush;
   assign live_s4 = valid_s4_q && !flush;
-
-  // STAGE 1: HISTORY
-  access_t access_s1_q;
-  key_t [History-1:0] history_q;
-  logic [SlotW-1:0] newest_q;  // slot of the most recent line
-  logic [FillW-1:0] filled_q;
-  work_t work_s1;
-
-  always_comb begin : p_history
-    logic [SlotW-1:0] slot;
-    slot = newest_q - SlotW'(access_s1_q.distance - 1'b1);
-    work_s1.access = access_s1_q;
-    work_s1.train = {1'b0, filled_q} >= (FillW + 1)'(access_s1_q.distance);
-    work_s1.past = history_q[slot];
-    work_s1.same = work_s1.past.index == access_s1_q.key.index;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_history_control
-    if (!rst_ni) begin
-      newest_q <= '0;
-      filled_q <= '0;
-    end else if (flush) begin
-      newest_q <= '0;
-      filled_q <= '0;
-    end else if (live_s1) begin
-      newest_q <= newest_q + 1'b1;
-      if (filled_q != FillW'(History)) filled_q <= filled_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_history_data
-    if (live_s1) history_q[newest_q+1'b1] <= access_s1_q.key;
-  end
-
-  // STAGES 2 TO 4
-  work_t   work_s2_q;
-  work_t   work_s3_q;
-  // The last stages read only part of the access.
-  /* verilator lint_off UNUSEDSIGNAL */
-  access_t access_s4_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_valid
     if (!rst_ni) begin
@@ -258,58 +233,98 @@ module apf_corr
   end
 
   always_ff @(posedge clk_i) begin : p_stages
-    if (apply) access_s1_q <= access_s0;
-    if (valid_s1_q) work_s2_q <= work_s1;
+    if (apply) work_s1_q <= work_s0;
+    if (valid_s1_q) work_s2_q <= work_s1_q;
     if (valid_s2_q) work_s3_q <= work_s2_q;
     if (valid_s3_q) access_s4_q <= work_s3_q.access;
   end
 
+  // Stage 1 pushes M, so the next access looks P up after the push.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_history_control
+    if (!rst_ni) begin
+      newest_q <= '0;
+      filled_q <= '0;
+    end else if (flush) begin
+      newest_q <= '0;
+      filled_q <= '0;
+    end else if (live_s1) begin
+      newest_q <= newest_q + 1'b1;
+      if (filled_q != FillW'(History)) filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_history_data
+    if (live_s1) history_q[newest_q+1'b1] <= work_s1_q.access.key;
+  end
+
   // SRAM PORT
+  // Request, write enable and address come from a register, because each drives every tile of
+  // the table. The slot is therefore chosen in the cycle before it. A flush cannot stop the slot
+  // already chosen, which is harmless as the sweep writes every entry after it.
+  logic ram_req_q;
+  logic ram_we_q;
+  logic [IndexW-1:0] ram_addr_q;
   logic ram_req;
   logic ram_we;
   logic [IndexW-1:0] ram_addr;
   entry_t ram_wdata;
   entry_t ram_rdata;
-  logic read_q;
-  entry_t read_data_q;  // raw read data, for the prediction and the far write
-  entry_t held_q;  // entry of the last line in the history, with that access's write applied
   logic write_adjacent;
   logic write_far;
-  logic capture;
-  logic capture_same;
 
-  assign write_adjacent = live_s2 && work_s2_q.access.adjacent && work_s2_q.train;
-  assign write_far = live_s3 && !work_s3_q.access.adjacent && work_s3_q.train;
+  always_comb begin : p_slot
+    ram_req  = 1'b0;
+    ram_we   = 1'b0;
+    ram_addr = '0;
+    if (sweeping) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = flush ? '0 : sweep_index_q;
+    end else if (apply) begin
+      ram_req  = work_s0.access.adjacent || work_s0.train;
+      ram_addr = work_s0.access.adjacent ? work_s0.access.key.index : work_s0.past.index;
+    end else if (live_s1) begin
+      ram_req  = !work_s1_q.access.adjacent || work_s1_q.train;
+      ram_we   = work_s1_q.access.adjacent;
+      ram_addr = work_s1_q.access.adjacent ? work_s1_q.past.index : work_s1_q.access.key.index;
+    end else if (live_s2 && !work_s2_q.access.adjacent) begin
+      ram_req  = work_s2_q.train;
+      ram_we   = 1'b1;
+      ram_addr = work_s2_q.past.index;
+    end
+  end
 
-  // A adjacent write in stage 2 and a far write in stage 3 never meet, because the access behind a
-  // far one reaches stage 2 one cycle after the far one leaves stage 3.
-  always_comb begin : p_port
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_slot_register
+    if (!rst_ni) begin
+      ram_req_q  <= 1'b0;
+      ram_we_q   <= 1'b0;
+      ram_addr_q <= '0;
+    end else begin
+      ram_req_q  <= ram_req;
+      ram_we_q   <= ram_we;
+      ram_addr_q <= ram_addr;
+    end
+  end
+
+  // The write data is formed in the write's own slot from registered entries. An adjacent write
+  // in stage 2 and a far write in stage 3 never meet, because the access behind a far one reaches
+  // stage 2 one cycle after the far one leaves stage 3.
+  entry_t read_data_q;  // raw read data, for the prediction and the far write
+  entry_t held_q;  // entry of the last line in the history, with that access's write applied
+
+  assign write_adjacent = valid_s2_q && work_s2_q.access.adjacent && work_s2_q.train;
+  assign write_far = valid_s3_q && !work_s3_q.access.adjacent && work_s3_q.train;
+
+  always_comb begin : p_write_data
     /* verilator lint_off UNUSEDSIGNAL */
     work_t  write_pick;
     /* verilator lint_on UNUSEDSIGNAL */
     entry_t write_from;
     write_pick = write_adjacent ? work_s2_q : work_s3_q;
     write_from = write_adjacent ? held_q : read_data_q;
-    ram_wdata = trained(write_from, write_pick.past.tag, write_pick.access.line);
-    ram_req = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = '0;
-    if (sweeping) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = flush ? '0 : sweep_index_q;
-      ram_wdata = '0;
-    end else if (live_s1) begin
-      ram_req  = access_s1_q.adjacent || work_s1.train;
-      ram_addr = access_s1_q.adjacent ? access_s1_q.key.index : work_s1.past.index;
-    end else if (live_s2 && !work_s2_q.access.adjacent) begin
-      ram_req  = 1'b1;
-      ram_addr = work_s2_q.access.key.index;
-    end else if (write_adjacent || write_far) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = write_pick.past.index;
-    end
+    ram_wdata  = trained(write_from, write_pick.past.tag, write_pick.access.line);
+    // Sweep writes clear the valid bit and leave the rest
+    if (!(write_adjacent || write_far)) ram_wdata.valid = 1'b0;
   end
 
   apf_ram_1p #(
@@ -317,25 +332,30 @@ module apf_corr
       .Width($bits(entry_t))
   ) u_table (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
       .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
 
   // READ DATA
-  // The read of M returns in stage 2 for a adjacent access and in stage 3 for a far one, the same
+  // The read of M returns in stage 2 for an adjacent access and in stage 3 for a far one, the same
   // cycle as that access's own write. A write to M's index then replaces the read data in the held
   // entry, which the next access trains from at distance 1.
-  assign capture = (valid_s2_q && work_s2_q.access.adjacent) || (valid_s3_q && !work_s3_q.access.adjacent);
+  logic read_q;
+  logic capture;
+  logic capture_same;
+
+  assign capture = (valid_s2_q && work_s2_q.access.adjacent)
+      || (valid_s3_q && !work_s3_q.access.adjacent);
   assign capture_same = (write_adjacent && work_s2_q.same) || (write_far && work_s3_q.same);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_read_control
     if (!rst_ni) begin
       read_q <= 1'b0;
     end else begin
-      read_q <= ram_req && !ram_we;
+      read_q <= ram_req_q && !ram_we_q;
     end
   end
 
@@ -399,22 +419,27 @@ module apf_corr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [2:0] port_users;
+  logic [2:0] slot_users;
 
-  assign port_users = 3'(live_s1) + 3'(live_s2) + 3'(live_s3 && !work_s3_q.access.adjacent);
+  assign slot_users = 3'(apply) + 3'(live_s1) + 3'(live_s2 && !work_s2_q.access.adjacent);
 
-  a_one_port_user :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) port_users <= 3'd1);
+  a_one_slot_user :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_users <= 3'd1);
 
   a_sweep_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> port_users == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping |-> slot_users == '0);
+
+  a_write_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_adjacent || write_far) && !$past(
+      flush
+  ) |-> ram_req_q && ram_we_q);
+
+  a_no_write_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
 
   a_one_prediction :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(live_s4 && live_s3 && work_s3_q.access.adjacent));
-
-  a_no_write_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
 
   a_read_data_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) predict |-> $past(read_q));
@@ -423,7 +448,8 @@ module apf_corr
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply |=> !pop);
 
   a_far_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply && !access_s0.adjacent |=> ##1 !pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apply && !work_s0.access.adjacent |=> ##1 !pop);
 
   a_ready_is_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) intake_ready_o |-> intake_valid_i);
@@ -440,7 +466,7 @@ module apf_corr
 
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ram_req && ram_we && !sweeping |-> !$isunknown(
+                   write_adjacent || write_far |-> !$isunknown(
       ram_wdata
   ));
 

@@ -1,0 +1,689 @@
+// Unit testbench of the correlation engine, its table sweep and its burst FIFO.
+module apf_corr_tb;
+  import apf_pkg::*;
+
+  localparam int unsigned Entries = DefaultCfg.CorrEntries;
+  localparam int unsigned History = DefaultCfg.CorrHistory;
+  localparam int unsigned NearLatency = 3;  // exit to burst push at distance 1
+  localparam int unsigned FarLatency = 4;
+
+  typedef struct {
+    logic [LineW-1:0] line;
+    logic [ConfW-1:0] conf;
+    fill_e            fill;
+    engine_e          source;
+    logic             no_limit;
+    int               cycle;
+  } seen_t;
+
+  typedef struct {
+    obs_t access;
+    int ready;  // first cycle at the FIFO head
+  } queued_t;
+
+  typedef struct {
+    bit               valid;
+    logic [11:0]      tag;
+    logic [LineW-1:0] succ0;
+    bit               succ1_valid;
+    logic [LineW-1:0] succ1;
+  } model_entry_t;
+
+  typedef struct {
+    int               cycle;    // burst push cycle
+    bit               hit;
+    logic [LineW-1:0] first;
+    logic [LineW-1:0] second;
+    bit               pair;
+    fill_e            fill;
+    bit               sampled;
+    int               shift;
+  } prediction_t;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  logic intake_valid;
+  obs_t intake;
+  logic intake_ready;
+  settings_t settings;
+  cmd_t cmd;
+  logic [1:0][NumEngines-1:0][LevelW-1:0] level;
+  logic tick;
+  logic cand_valid;
+  cand_t cand;
+  logic cand_ready;
+  burst_events_t events;
+  table_events_t table_events;
+  logic sweep_busy;
+
+  apf_corr #(
+      .Cfg(DefaultCfg)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .intake_valid_i(intake_valid),
+      .intake_i      (intake),
+      .intake_ready_o(intake_ready),
+      .settings_i    (settings),
+      .cmd_i         (cmd),
+      .level_i       (level),
+      .tick_i        (tick),
+      .cand_valid_o  (cand_valid),
+      .cand_o        (cand),
+      .cand_ready_i  (cand_ready),
+      .events_o      (events),
+      .table_events_o(table_events),
+      .sweep_busy_o  (sweep_busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // TESTBENCH STATE
+  int passed;
+  int failed;
+  int cycle;  // 0 is the first cycle after reset
+  seen_t seen[$];
+  queued_t queue[$];
+  int burst_drops;
+  int age_outs;
+  int sweep_drops;
+  bit generation;
+
+  assign tick = (cycle % TickCycles) == 0;
+
+  // REFERENCE
+  model_entry_t table_model[Entries];
+  logic [LineW-1:0] history_model[$];
+  prediction_t predictions[$];
+  int sweep_until;
+  int last_exit;
+  int last_spacing;
+  int sample;
+  int exits;
+  int expected_drops;
+  int timing_errors;
+  int sweep_errors;
+  int compared;
+  int mismatches;
+
+  function automatic logic [11:0] index_of(input logic [LineW-1:0] line);
+    return line_hash(line);
+  endfunction
+
+  function automatic void model_reset();
+    foreach (table_model[i]) table_model[i] = '{default: 0};
+    history_model.delete();
+    predictions.delete();
+    sweep_until = Entries;
+    last_exit = -100;
+    last_spacing = 1;
+    sample = 0;
+    exits = 0;
+    expected_drops = 0;
+  endfunction
+
+  function automatic level_row_t row_now(input bit gen);
+    logic [LevelW-1:0] value;
+    value = level[gen][EngCorr];
+    if (!settings.engine[EngCorr].adaptive) return settings.engine[EngCorr].static_row;
+    return settings.engine[EngCorr].rows[(value>4)?4 : value];
+  endfunction
+
+  // One access leaving the intake FIFO in this cycle, with the settings of this cycle
+  function automatic void model_exit(input obs_t access);
+    logic [LineW-1:0] line;
+    level_row_t row;
+    prediction_t guess;
+    model_entry_t entry;
+    logic [LineW-1:0] past;
+    int distance;
+    exits++;
+    last_exit = cycle;
+    if (cycle < sweep_until) begin
+      expected_drops++;
+      last_spacing = 1;
+      return;
+    end
+    if (!settings.engine[EngCorr].enable) begin
+      last_spacing = 1;
+      return;
+    end
+    line = line_of(access.addr);
+    row = row_now(access.gen);
+    distance = int'(row.distance);
+    last_spacing = (distance == 1) ? 2 : 3;
+
+    entry = table_model[index_of(line)];
+    guess = '{default: 0, fill: FillL2};
+    guess.cycle = cycle + ((distance == 1) ? NearLatency : FarLatency);
+    guess.hit = entry.valid && (entry.tag == line[23:12]);
+    guess.first = entry.succ0;
+    guess.second = entry.succ1;
+    guess.pair = (row.degree >= 2) && entry.succ1_valid && (entry.succ1 != entry.succ0);
+    guess.fill = (row.l2_fill && (CorrConf >= settings.l2_fill_threshold)) ? FillL2 : FillLlc;
+    guess.sampled = settings.engine[EngCorr].adaptive && (level[access.gen][EngCorr] == 0);
+    guess.shift = int'(settings.level0_shift);
+    predictions.push_back(guess);
+
+    if (history_model.size() >= distance) begin
+      past  = history_model[distance-1];
+      entry = table_model[index_of(past)];
+      if (entry.valid && (entry.tag == past[23:12])) begin
+        if (entry.succ0 != line) begin
+          entry.succ1 = entry.succ0;
+          entry.succ1_valid = 1'b1;
+          entry.succ0 = line;
+        end
+      end else begin
+        entry = '{valid: 1'b1, tag: past[23:12], succ0: line, succ1_valid: 1'b0, succ1: '0};
+      end
+      table_model[index_of(past)] = entry;
+    end
+    history_model.push_front(line);
+    if (history_model.size() > History) void'(history_model.pop_back());
+  endfunction
+
+  function automatic void model_flush();
+    prediction_t kept[$];
+    sweep_until = cycle + Entries;
+    foreach (table_model[i]) table_model[i] = '{default: 0};
+    history_model.delete();
+    foreach (predictions[i]) if (predictions[i].cycle < cycle) kept.push_back(predictions[i]);
+    predictions = kept;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit allowed;
+      bit want_push;
+      prediction_t due;
+
+      if (cmd.flush) model_flush();
+
+      // Burst push of this cycle
+      want_push = 1'b0;
+      if ((predictions.size() != 0) && (predictions[0].cycle == cycle)) begin
+        due = predictions.pop_front();
+        if (due.hit) begin
+          want_push = 1'b1;
+          if (due.sampled) begin
+            want_push = sample == 0;
+            sample = (sample + 1) & ((1 << due.shift) - 1);
+          end
+        end
+      end
+      if (dut.push || want_push) begin
+        bit ok;
+        ok = dut.push && want_push && (dut.read_data_q.succ0 == due.first)
+            && (dut.pair == due.pair) && (dut.predicted.fill == due.fill)
+            && (!due.pair || (dut.read_data_q.succ1 == due.second));
+        compared++;
+        if (!ok) begin
+          mismatches++;
+          if (mismatches <= 10) begin
+            $display("  burst mismatch in cycle %0d: push %0d first %h pair %0d, model %0d %h %0d",
+                     cycle, dut.push, dut.read_data_q.succ0, dut.pair, want_push, due.first,
+                     due.pair);
+          end
+        end
+      end
+
+      // Exit timing and the sweep window
+      allowed = intake_valid && (cycle >= last_exit + last_spacing);
+      if (allowed != intake_ready) begin
+        timing_errors++;
+        if (timing_errors <= 10) begin
+          $display("  exit mismatch in cycle %0d: ready %0d, model %0d", cycle, intake_ready,
+                   allowed);
+        end
+      end
+      if (sweep_busy != (cycle < sweep_until)) begin
+        sweep_errors++;
+        if (sweep_errors <= 10) $display("  sweep busy %0d in cycle %0d", sweep_busy, cycle);
+      end
+      if (intake_ready && intake_valid) model_exit(queue.pop_front().access);
+
+      if (cand_valid && cand_ready) begin
+        seen.push_back('{cand.line, cand.conf, cand.fill, cand.source, cand.no_limit, cycle});
+      end
+      burst_drops += int'(events.burst_drop);
+      age_outs += int'(events.burst_age_out);
+      sweep_drops += int'(table_events.sweep_drop);
+      if (table_events.pattern_drop) sweep_errors++;
+      cycle++;
+    end
+  end
+
+  // The FIFO head is shown from the cycle it becomes ready
+  always @(negedge clk) begin
+    intake_valid <= rst_n && (queue.size() != 0) && (queue[0].ready <= cycle);
+    intake <= (queue.size() != 0) ? queue[0].access : '0;
+  end
+
+  // HELPERS
+  function automatic settings_t reset_settings();
+    settings_t result;
+    result = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      result.engine[e].enable = 1'b1;
+      result.engine[e].adaptive = 1'b1;
+      result.engine[e].static_row = '{distance: 16, degree: 4, l2_fill: 1'b1};
+      result.engine[e].rows[0] = '{distance: 4, degree: 1, l2_fill: 1'b1};
+      result.engine[e].rows[1] = '{distance: 8, degree: 2, l2_fill: 1'b1};
+      result.engine[e].rows[2] = '{distance: 16, degree: 4, l2_fill: 1'b1};
+      result.engine[e].rows[3] = '{distance: 32, degree: 6, l2_fill: 1'b1};
+      result.engine[e].rows[4] = '{distance: 64, degree: 8, l2_fill: 1'b1};
+    end
+    result.region_2m = 1'b1;
+    result.cap = 48;
+    result.l2_fill_threshold = 1;
+    result.llc_sample = 4;
+    result.age_limit = 32;
+    result.inflight_timeout = 256;
+    result.epoch_length = 4096;
+    result.level0_shift = 3;
+    result.stride_conf_threshold = 1;
+    result.stream_window = 8;
+    result.stream_confirmations = 2;
+    return result;
+  endfunction
+
+  function automatic void set_static(input int distance, input int degree, input bit l2 = 1'b1);
+    settings.engine[EngCorr].adaptive = 1'b0;
+    settings.engine[EngCorr].static_row = '{
+        distance: DistW'(distance),
+        degree: DegW'(degree),
+        l2_fill: l2
+    };
+  endfunction
+
+  function automatic void set_level(input bit gen, input logic [LevelW-1:0] value);
+    for (int e = 0; e < NumEngines; e++) level[gen][e] = value;
+  endfunction
+
+  // Queues one access, ready at the FIFO head after the given delay
+  function automatic void send(input logic [LineW-1:0] line, input int delay = 0);
+    obs_t access;
+    access = '0;
+    access.valid = 1'b1;
+    access.pc = 64'h4000;
+    access.addr = {line, {LineOffW{1'b0}}};
+    access.kind = AccMiss;
+    access.gen = generation;
+    queue.push_back('{access, cycle + delay});
+  endfunction
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    while (queue.size() != 0) @(negedge clk);
+    idle(20);
+  endtask
+
+  task automatic sweep_wait();
+    while (sweep_busy || cmd.flush) @(negedge clk);
+  endtask
+
+  // Reset, then wait out the sweep unless told otherwise
+  task automatic start(input string name, input bit wait_sweep = 1'b1);
+    $display("apf_corr_tb: %s", name);
+    @(negedge clk);
+    rst_n = 1'b0;
+    settings = reset_settings();
+    set_level(1'b0, 3'd2);
+    set_level(1'b1, 3'd2);
+    generation = 1'b0;
+    cmd = '0;
+    cand_ready = 1'b1;
+    queue.delete();
+    repeat (3) @(negedge clk);
+    model_reset();
+    cycle = 0;
+    rst_n = 1'b1;
+    if (wait_sweep) sweep_wait();
+    seen.delete();
+    burst_drops = 0;
+    age_outs = 0;
+    sweep_drops = 0;
+  endtask
+
+  task automatic flush_now();
+    @(negedge clk);
+    cmd.flush = 1'b1;
+    @(negedge clk);
+    cmd.flush = 1'b0;
+  endtask
+
+  task automatic check(input string name, input bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("apf_corr_tb: FAIL %s", name);
+    end
+  endtask
+
+  // Compares the candidates seen since the last call with the given lines
+  task automatic expect_lines(input string name, input logic [LineW-1:0] lines[$],
+                              input fill_e fill = FillL2);
+    bit ok;
+    drain();
+    ok = seen.size() == lines.size();
+    foreach (lines[i]) begin
+      if (ok && (seen[i].line != lines[i])) ok = 1'b0;
+      if (ok && ((seen[i].conf != CorrConf) || (seen[i].source != EngCorr))) ok = 1'b0;
+      if (ok && (!seen[i].no_limit || (seen[i].fill != fill))) ok = 1'b0;
+    end
+    if (!ok) begin
+      $display("  expected %0d lines, saw %0d", lines.size(), seen.size());
+      foreach (lines[i]) $display("  expected %h", lines[i]);
+      foreach (seen[i])
+      $display("  saw      %h conf %0d fill %0d", seen[i].line, seen[i].conf, seen[i].fill);
+    end
+    seen.delete();
+    check(name, ok);
+  endtask
+
+  // Sends each line and waits for its candidates, so the FIFO timing is not involved
+  task automatic walk(input logic [LineW-1:0] lines[$]);
+    foreach (lines[i]) begin
+      send(lines[i]);
+      idle(8);
+    end
+  endtask
+
+  // TESTS
+  localparam logic [LineW-1:0] A = 46'h0123_4567_8;
+  localparam logic [LineW-1:0] B = 46'h0222_0000_1;
+  localparam logic [LineW-1:0] C = 46'h0333_1111_2;
+  localparam logic [LineW-1:0] D = 46'h0444_2222_3;
+  localparam logic [LineW-1:0] E = 46'h0555_3333_4;
+
+  initial begin
+    logic [LineW-1:0] lines[$];
+    logic [LineW-1:0] alias_a;
+    logic [LineW-1:0] pool[48];
+    int chase[48];
+    int seed;
+    int flush_cycle;
+
+    passed = 0;
+    failed = 0;
+    compared = 0;
+    mismatches = 0;
+    timing_errors = 0;
+    sweep_errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    intake_valid = 1'b0;
+    intake = '0;
+    settings = reset_settings();
+    cmd = '0;
+    cand_ready = 1'b1;
+    level = '0;
+
+    // Accesses in the sweep after reset are dropped one a cycle and counted. The busy window is
+    // checked in every cycle against cycles 0 to 4,095.
+    start("sweep after reset", 1'b0);
+    set_static(1, 1);
+    idle(100);
+    send(A);
+    send(B);
+    for (int k = 0; k < 8; k++) send(C + LineW'(k));
+    idle(20);
+    check("sweep drops after reset", (sweep_drops == 10) && (expected_drops == 10));
+    sweep_wait();
+    check("sweep length after reset", cycle == int'(Entries));
+    walk('{A});
+    expect_lines("nothing recorded during the sweep", '{});
+
+    // Distance 1, degree 1: A B C A predicts B.
+    start("distance 1, degree 1");
+    set_static(1, 1);
+    walk('{A, B, C, A});
+    expect_lines("A predicts B", '{B});
+    walk('{B});
+    expect_lines("B predicts C", '{C});
+
+    // Degree 2: A B A C A. The entry of A holds C and then B.
+    start("degree 2");
+    set_static(1, 2);
+    walk('{A, B, A, C, A});
+    expect_lines("A predicts C then B", '{B, C, B});
+
+    // A repeated successor changes nothing, so succ1 stays empty.
+    start("repeated successor");
+    set_static(1, 2);
+    walk('{A, B, A, B, A});
+    expect_lines("A predicts B alone", '{B, A, B});
+
+    // A line with A's index and another tag replaces A's entry.
+    start("tag mismatch replacement");
+    set_static(1, 2);
+    alias_a = A ^ 46'h1001;
+    check("alias shares the index", index_of(alias_a) == index_of(A) && alias_a[23:12] != A[23:12]);
+    walk('{A, B, alias_a, C, A});
+    expect_lines("A lost its entry", '{});
+    walk('{alias_a});
+    expect_lines("alias predicts C", '{C});
+
+    // One access predicts and trains the same index, reading before its write. The second alias
+    // finds A's entry and then replaces it, so only the third predicts.
+    start("prediction and training on one index");
+    set_static(1, 2);
+    alias_a = A ^ 46'h1001;
+    walk('{A, alias_a, alias_a, alias_a});
+    expect_lines("alias predicts itself after its write", '{alias_a});
+
+    // Distance 64: line k trains line k - 64, so line 0 predicts line 64.
+    start("distance 64");
+    set_static(64, 2);
+    for (int k = 0; k < 70; k++) send(46'h1000_0000 + LineW'(k * 4099));
+    drain();
+    walk('{46'h1000_0000, 46'h1000_0000 + LineW'(5 * 4099)});
+    expect_lines("distance 64 successors",
+                 '{46'h1000_0000 + LineW'(64 * 4099), 46'h1000_0000 + LineW'(69 * 4099)});
+
+    // Distance 2 back to back: A B C D E trains A->C, B->D, C->E.
+    start("distance 2 back to back");
+    set_static(2, 1);
+    send(A);
+    send(B);
+    send(C);
+    send(D);
+    send(E);
+    drain();
+    walk('{B, C, A});
+    expect_lines("distance 2 successors", '{D, E, C});
+
+    // Back to back at distance 1 the held entry carries the write of the access before. A's
+    // entry {B} is replaced by the alias's when A trains the alias, so C starts a new entry for A
+    // instead of adding to {B}.
+    start("distance 1 back to back on one index");
+    set_static(1, 2);
+    alias_a = A ^ 46'h1001;
+    walk('{A, B});
+    send(alias_a);
+    send(A);
+    send(C);
+    drain();
+    walk('{A});
+    expect_lines("back-to-back forwarding", '{B, C});
+
+    // FIFO exit spacing: 2 cycles at distance 1, 3 at larger distances, 1 when disabled. The
+    // checker compares every cycle's pop with the spacing rule.
+    start("exit spacing");
+    set_static(1, 1);
+    for (int k = 0; k < 8; k++) send(B + LineW'(k));
+    drain();
+    set_static(5, 1);
+    for (int k = 0; k < 8; k++) send(C + LineW'(k));
+    drain();
+    settings.engine[EngCorr].enable = 1'b0;
+    for (int k = 0; k < 8; k++) send(D + LineW'(k));
+    drain();
+    settings.engine[EngCorr].enable = 1'b1;
+    check("exit spacing follows the rule", timing_errors == 0);
+
+    // A disabled engine discards its accesses and keeps the history: with A B, then C while
+    // disabled, then D, D trains B.
+    start("engine off");
+    set_static(1, 1);
+    walk('{A, B});
+    settings.engine[EngCorr].enable = 1'b0;
+    walk('{C});
+    settings.engine[EngCorr].enable = 1'b1;
+    walk('{D, B});
+    expect_lines("disabled access skipped", '{D});
+
+    // Bursts wait while the port is stalled, and disabling empties the FIFO without counting.
+    start("disable empties the burst FIFO");
+    set_static(1, 1);
+    walk('{A, B, A});
+    seen.delete();
+    cand_ready = 1'b0;
+    walk('{A});
+    settings.engine[EngCorr].enable = 1'b0;
+    idle(2);
+    settings.engine[EngCorr].enable = 1'b1;
+    cand_ready = 1'b1;
+    expect_lines("nothing after the disable", '{});
+    check("disable counts nothing", (burst_drops == 0) && (age_outs == 0));
+
+    // Static row against adaptive rows: level 1 has degree 2, level 0 degree 1.
+    start("static and adaptive");
+    set_static(1, 1);
+    walk('{A, B, A, C});
+    settings.engine[EngCorr].adaptive = 1'b1;
+    settings.engine[EngCorr].rows[1]  = '{distance: 1, degree: 2, l2_fill: 1'b1};
+    set_level(1'b0, 3'd1);
+    walk('{A});
+    expect_lines("adaptive at level 1", '{B, C, B}, FillL2);
+    seen.delete();
+    set_static(1, 1, 1'b1);
+    settings.l2_fill_threshold = 2;
+    walk('{A});
+    expect_lines("threshold above the confidence fills the LLC", '{C}, FillLlc);
+
+    // Level-0 sampling with shift 2: of eight predictions the first and fifth go through.
+    start("level-0 sampling");
+    settings.engine[EngCorr].adaptive = 1'b1;
+    settings.engine[EngCorr].rows[0] = '{distance: 1, degree: 1, l2_fill: 1'b1};
+    settings.engine[EngCorr].rows[2] = '{distance: 1, degree: 1, l2_fill: 1'b1};
+    settings.level0_shift = 2;
+    set_level(1'b1, 3'd0);
+    walk('{A, B, C, D, E});
+    generation = 1'b1;
+    walk('{A, B, C, D, A, B, C, D});
+    expect_lines("sampled predictions", '{B, B});
+
+    // Six bursts against four slots while stalled: two drops.
+    start("burst drops");
+    set_static(1, 1);
+    walk('{A, B, C, D, E, A});
+    seen.delete();
+    cand_ready = 1'b0;
+    walk('{A, B, C, D, A, B});
+    idle(5);
+    cand_ready = 1'b1;
+    expect_lines("four bursts kept", '{B, C, D, E});
+    check("two burst drops", (burst_drops == 2) && (age_outs == 0));
+
+    // Age limit 2 ticks: a burst that waits 32 cycles ages out, counted once.
+    start("age-out");
+    set_static(1, 2);
+    settings.age_limit = 2;
+    walk('{A, B, A, C});
+    seen.delete();
+    cand_ready = 1'b0;
+    walk('{A});
+    idle(40);
+    cand_ready = 1'b1;
+    expect_lines("aged burst issues nothing", '{});
+    check("one age-out", (age_outs == 1) && (burst_drops == 0));
+
+    // Flush: a new sweep from the flush cycle with counted drops, an empty table and history.
+    start("sweep after flush");
+    set_static(1, 1);
+    walk('{A, B, C});
+    flush_now();
+    for (int k = 0; k < 5; k++) send(D + LineW'(k));
+    idle(10);
+    check("sweep drops after flush", sweep_drops == 5);
+    sweep_wait();
+    walk('{D, A, E});
+    expect_lines("table and history emptied", '{});
+    walk('{D});
+    expect_lines("training after the sweep", '{A});
+
+    // A flush ends the work of an access that has just left: no candidate comes of it.
+    start("flush ends work in progress");
+    set_static(1, 1);
+    walk('{A, B});
+    send(A);
+    idle(1);
+    cmd.flush = 1'b1;
+    idle(1);
+    cmd.flush = 1'b0;
+    sweep_wait();
+    expect_lines("flushed prediction dropped", '{});
+
+    check("exit timing in the directed tests", timing_errors == 0);
+    check("sweep window in the directed tests", sweep_errors == 0);
+
+    // A pointer chase over 48 lines, some sharing an index, with random jumps, settings, gaps,
+    // stalls, levels, enables and rare flushes. The queue is held to the intake FIFO's 8 entries.
+    // Every burst push is compared with the reference.
+    start("random traffic");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("apf_corr_tb: seed %0d", seed);
+    void'($urandom(seed));
+    for (int k = 0; k < 48; k++) begin
+      pool[k] = (k % 3 == 0 && k > 0) ? pool[k-1] ^ 46'h1001 : LineW'({$urandom, $urandom});
+    end
+    for (int k = 0; k < 48; k++) chase[k] = int'($urandom % 48);
+    for (int n = 0, at = 0; n < 30000; n++) begin
+      if ($urandom % 50 == 0) begin
+        settings.engine[EngCorr].adaptive = ($urandom % 2) == 0;
+        settings.engine[EngCorr].static_row.distance = DistW'(($urandom % 2 == 0) ? 1
+                                                              : 1 + $urandom % 64);
+        settings.engine[EngCorr].static_row.degree = DegW'(1 + $urandom % 8);
+        settings.engine[EngCorr].rows[0].distance = DistW'(1 + $urandom % 3);
+        settings.engine[EngCorr].rows[1].distance = 1;
+        settings.level0_shift = SampleShiftW'($urandom % 3);
+        settings.l2_fill_threshold = ConfW'($urandom % 3);
+        set_level(1'b0, LevelW'($urandom % 5));
+        set_level(1'b1, LevelW'($urandom % 5));
+      end
+      settings.engine[EngCorr].enable = ($urandom % 40) != 0;
+      cand_ready = ($urandom % 6) != 0;
+      cmd.flush = ($urandom % 10000) == 0;
+      generation = ($urandom % 2) == 0;
+      if (($urandom % 3 != 0) && (queue.size() < 8)) begin
+        at = ($urandom % 5 == 0) ? int'($urandom % 48) : chase[at];
+        send(pool[at], int'($urandom % 3));
+      end
+      @(negedge clk);
+      cmd.flush = 1'b0;
+    end
+    cand_ready = 1'b1;
+    settings.engine[EngCorr].enable = 1'b1;
+    drain();
+    $display("apf_corr_tb: random traffic: %0d exits, %0d sweep drops, %0d candidates, %0d pushes",
+             exits, sweep_drops, seen.size(), compared);
+    check("random traffic gives candidates", seen.size() != 0);
+    check("every burst push equals the reference", (mismatches == 0) && (compared != 0));
+    check("exit timing over all tests", timing_errors == 0);
+    check("sweep window over all tests", sweep_errors == 0);
+    check("sweep drops over all tests", sweep_drops == expected_drops);
+
+    $display("apf_corr_tb: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "apf_corr_tb: failures");
+    $finish;
+  end
+
+endmodule
