@@ -453,6 +453,16 @@ discarded, and during the table sweep it is dropped and counted in the
 engine's intake drops. A discarded or dropped access leaves the history as it
 was.
 
+The candidates of an access that leaves in cycle ``c`` enter the burst FIFO at
+the end of cycle ``c + 3`` when it was applied at distance 1 and at the end of
+cycle ``c + 4`` at a larger distance, and the level-0 sample counter moves in
+that cycle. A flush in cycle ``f`` ends every access whose candidates are due
+in cycle ``f`` or later, so such an access gives no candidates and does not
+move the counter. Candidates that come due while the engine is disabled are
+lost without counting. A flush does not change the exit rule above, and an
+access that leaves during the table sweep is dropped and counted also when the
+engine is disabled.
+
 Table sweep
 ~~~~~~~~~~~
 
