@@ -258,24 +258,30 @@ module apf_corr
   end
 
   // SRAM PORT
-  // Request, write enable and address come from a register, because each drives every tile of
-  // the table. The slot is therefore chosen in the cycle before it. A flush cannot stop the slot
-  // already chosen, which is harmless as the sweep writes every entry after it.
+  // Request, write enable, address and the write data of an adjacent write come from registers,
+  // because each drives every tile of the table, so a slot is chosen in the cycle before it. A
+  // flush cannot stop the slot already chosen, which is harmless as the sweep writes every entry
+  // after it.
   logic ram_req_q;
   logic ram_we_q;
   logic [IndexW-1:0] ram_addr_q;
+  entry_t ram_wdata_q;
+  logic far_slot_q;  // the slot is a far write, whose data is formed in the slot
   logic ram_req;
   logic ram_we;
   logic [IndexW-1:0] ram_addr;
   entry_t ram_wdata;
+  logic far_slot;
   entry_t ram_rdata;
-  logic write_adjacent;
-  logic write_far;
+  entry_t read_data_q;  // raw read data, for the prediction and the far write
+  entry_t held_q;  // entry of the last line in the history, with that access's write applied
 
   always_comb begin : p_slot
-    ram_req  = 1'b0;
-    ram_we   = 1'b0;
-    ram_addr = '0;
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    far_slot  = 1'b0;
     if (sweeping) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
@@ -284,58 +290,69 @@ module apf_corr
       ram_req  = work_s0.access.adjacent || work_s0.train;
       ram_addr = work_s0.access.adjacent ? work_s0.access.key.index : work_s0.past.index;
     end else if (live_s1) begin
-      ram_req  = !work_s1_q.access.adjacent || work_s1_q.train;
-      ram_we   = work_s1_q.access.adjacent;
-      ram_addr = work_s1_q.access.adjacent ? work_s1_q.past.index : work_s1_q.access.key.index;
+      ram_req   = !work_s1_q.access.adjacent || work_s1_q.train;
+      ram_we    = work_s1_q.access.adjacent;
+      ram_addr  = work_s1_q.access.adjacent ? work_s1_q.past.index : work_s1_q.access.key.index;
+      ram_wdata = trained(held_q, work_s1_q.past.tag, work_s1_q.access.line);
     end else if (live_s2 && !work_s2_q.access.adjacent) begin
       ram_req  = work_s2_q.train;
       ram_we   = 1'b1;
       ram_addr = work_s2_q.past.index;
+      far_slot = 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_slot_register
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_slot_control
     if (!rst_ni) begin
       ram_req_q  <= 1'b0;
       ram_we_q   <= 1'b0;
-      ram_addr_q <= '0;
+      far_slot_q <= 1'b0;
     end else begin
       ram_req_q  <= ram_req;
       ram_we_q   <= ram_we;
-      ram_addr_q <= ram_addr;
+      far_slot_q <= far_slot;
     end
   end
 
-  // The write data is formed in the write's own slot from registered entries. An adjacent write
-  // in stage 2 and a far write in stage 3 never meet, because the access behind a far one reaches
-  // stage 2 one cycle after the far one leaves stage 3.
-  entry_t read_data_q;  // raw read data, for the prediction and the far write
-  entry_t held_q;  // entry of the last line in the history, with that access's write applied
-
-  assign write_adjacent = valid_s2_q && work_s2_q.access.adjacent && work_s2_q.train;
-  assign write_far = valid_s3_q && !work_s3_q.access.adjacent && work_s3_q.train;
-
-  always_comb begin : p_write_data
-    /* verilator lint_off UNUSEDSIGNAL */
-    work_t  write_pick;
-    /* verilator lint_on UNUSEDSIGNAL */
-    entry_t write_from;
-    write_pick = write_adjacent ? work_s2_q : work_s3_q;
-    write_from = write_adjacent ? held_q : read_data_q;
-    ram_wdata  = trained(write_from, write_pick.past.tag, write_pick.access.line);
-    // Sweep writes clear the valid bit and leave the rest
-    if (!(write_adjacent || write_far)) ram_wdata.valid = 1'b0;
+  always_ff @(posedge clk_i) begin : p_slot_data
+    ram_addr_q  <= ram_addr;
+    ram_wdata_q <= ram_wdata;
   end
+
+  // FAR WRITE
+  // Entry(P) returns one cycle before its write, so the write is formed in its slot from the
+  // registered read data. When P already has M as its newest successor the entry is unchanged
+  // and the slot is left idle, so only the request depends on the 46-bit compare.
+  logic   far_hit;
+  logic   far_changed;
+  entry_t far_wdata;
+
+  assign far_hit = read_data_q.valid && (read_data_q.tag == work_s3_q.past.tag);
+  assign far_changed = !far_hit || (read_data_q.succ0 != work_s3_q.access.line);
+
+  always_comb begin : p_far_write
+    far_wdata.valid = 1'b1;
+    far_wdata.tag = work_s3_q.past.tag;
+    far_wdata.succ0 = work_s3_q.access.line;
+    far_wdata.succ1_valid = far_hit;
+    far_wdata.succ1 = read_data_q.succ0;
+  end
+
+  logic   table_req;
+  entry_t table_wdata;
+
+  assign table_req   = ram_req_q && (!far_slot_q || far_changed);
+  assign table_wdata = far_slot_q ? far_wdata : ram_wdata_q;
 
   apf_ram_1p #(
       .Depth(Entries),
       .Width($bits(entry_t))
   ) u_table (
       .clk_i  (clk_i),
-      .req_i  (ram_req_q),
+      .req_i  (table_req),
       .we_i   (ram_we_q),
       .addr_i (ram_addr_q),
-      .wdata_i(ram_wdata),
+      .wdata_i(table_wdata),
       .rdata_o(ram_rdata)
   );
 
@@ -343,13 +360,18 @@ module apf_corr
   // The read of M returns in stage 2 for an adjacent access and in stage 3 for a far one, the same
   // cycle as that access's own write. A write to M's index then replaces the read data in the held
   // entry, which the next access trains from at distance 1.
+  logic write_adjacent;
+  logic write_far;
   logic read_q;
   logic capture;
-  logic capture_same;
+  logic capture_write;
 
+  assign write_adjacent = valid_s2_q && work_s2_q.access.adjacent && work_s2_q.train;
+  assign write_far = valid_s3_q && !work_s3_q.access.adjacent && work_s3_q.train;
   assign capture = (valid_s2_q && work_s2_q.access.adjacent)
       || (valid_s3_q && !work_s3_q.access.adjacent);
-  assign capture_same = (write_adjacent && work_s2_q.same) || (write_far && work_s3_q.same);
+  assign capture_write = (write_adjacent && work_s2_q.same)
+      || (write_far && work_s3_q.same && far_changed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_read_control
     if (!rst_ni) begin
@@ -361,7 +383,7 @@ module apf_corr
 
   always_ff @(posedge clk_i) begin : p_read_data
     if (read_q) read_data_q <= ram_rdata;
-    if (capture) held_q <= capture_same ? ram_wdata : ram_rdata;
+    if (capture) held_q <= capture_write ? table_wdata : ram_rdata;
   end
 
   // PREDICTION
@@ -432,10 +454,28 @@ module apf_corr
   a_write_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_adjacent || write_far) && !$past(
       flush
-  ) |-> ram_req_q && ram_we_q);
+  ) |-> ram_req_q && ram_we_q && (far_slot_q == write_far));
 
   a_no_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
+
+  // A new entry keeps the old succ0 in succ1, which is harmless behind a clear valid bit.
+  entry_t far_reference;
+
+  assign far_reference = trained(read_data_q, work_s3_q.past.tag, work_s3_q.access.line);
+
+  a_far_unchanged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_far && !far_changed |-> far_reference == read_data_q);
+
+  a_far_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_far && far_changed |->
+                   far_reference.valid && far_wdata.valid
+                   && (far_reference.tag == far_wdata.tag)
+                   && (far_reference.succ0 == far_wdata.succ0)
+                   && (far_reference.succ1_valid == far_wdata.succ1_valid)
+                   && (!far_wdata.succ1_valid || (far_reference.succ1 == far_wdata.succ1)));
 
   a_one_prediction :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -467,7 +507,7 @@ module apf_corr
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_adjacent || write_far |-> !$isunknown(
-      ram_wdata
+      table_wdata
   ));
 
   a_events_known :
