@@ -2,8 +2,9 @@
 module apf_counters
   import apf_pkg::*;
 #(
+    parameter cfg_t Cfg = DefaultCfg,
     parameter int unsigned NumEngineCounters = 9,
-    parameter int unsigned NumGlobalCounters = 7
+    parameter int unsigned NumGlobalCounters = 8
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // the assertions also sample the reset
@@ -16,11 +17,20 @@ module apf_counters
     /* verilator lint_on UNUSEDSIGNAL */
     input issue_events_t issue_events_i,
     input fb_events_t fb_events_i,
+    input table_events_t [NumEngines-1:0] table_events_i,
     output logic [NumEngines-1:0][NumEngineCounters-1:0][CounterW-1:0] engine_count_o,
     output logic [NumGlobalCounters-1:0][CounterW-1:0] global_count_o
 );
 
-  localparam int unsigned IncW = OutstandW;  // up to 48 timeouts a cycle
+  localparam int unsigned TimeoutW = $clog2(Cfg.InflightEntries + 1);
+  localparam int unsigned AgeOutCountW = $clog2(Cfg.PendingEntries + 1);
+  localparam int unsigned DropW = 3;  // intake and sweep drops, up to 4 a cycle
+  localparam int unsigned IncW = (TimeoutW > AgeOutCountW) ?
+      ((TimeoutW > DropW) ? TimeoutW : DropW) : ((AgeOutCountW > DropW) ? AgeOutCountW : DropW);
+
+  if (Cfg.InflightEntries > MaxInflight || Cfg.PendingEntries > MaxPending) begin : g_bad_tables
+    $error("apf_counters takes at most MaxInflight in-flight and MaxPending pending entries");
+  end
 
   function automatic logic [CounterW-1:0] saturating_add(input logic [CounterW-1:0] count,
                                                          input logic [IncW-1:0] increment);
@@ -51,6 +61,9 @@ module apf_counters
     global_increment[4] = IncW'(issue_events_i.timeout);
     global_increment[5] = IncW'(issue_events_i.queue_age_out);
     global_increment[6] = IncW'(train_events_i.epoch);
+    for (int e = 0; e < NumEngines; e++) begin
+      global_increment[7] += IncW'(table_events_i[e].pattern_drop);
+    end
   end
 
   // ENGINE COUNTERS
@@ -73,7 +86,7 @@ module apf_counters
         increment[1] = IncW'(fb_events_i.useful[e]);
         increment[2] = IncW'(fb_events_i.late[e]);
         increment[3] = IncW'(fb_events_i.useless[e]);
-        increment[4] = IncW'(train_events_i.intake_drop[e]);
+        increment[4] = IncW'(train_events_i.intake_drop[e]) + IncW'(table_events_i[e].sweep_drop);
         increment[5] = IncW'(burst_events_i[e].burst_drop);
         increment[6] = IncW'(burst_events_i[e].burst_age_out);
         increment[7] = IncW'(issue_events_i.queue_full_drop[e]);
@@ -112,7 +125,12 @@ module apf_counters
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_age_out_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_events_i.queue_age_out <= 5'd16);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_events_i.queue_age_out <= QueueAgeOutW'(Cfg.PendingEntries));
+
+  a_timeout_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_events_i.timeout <= OutstandW'(Cfg.InflightEntries));
 
   for (genvar c = 0; c < NumGlobalCounters; c++) begin : g_global_check
     a_clear :
