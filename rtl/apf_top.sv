@@ -145,12 +145,29 @@ module apf_top
   assign spatial_sweep_busy = 1'b0;
 
   // CORRELATION ENGINE
-  assign intake_pop[EngCorr] = '0;
-  assign cand_valid[EngCorr] = 1'b0;
-  assign cand[EngCorr] = '0;
-  assign burst_events[EngCorr] = '0;
-  assign table_events[EngCorr] = '0;
-  assign corr_sweep_busy = 1'b0;
+  logic corr_ready;
+
+  apf_corr #(
+      .Cfg(Cfg)
+  ) u_corr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .intake_valid_i(intake_valid[EngCorr][0]),
+      .intake_i      (intake[EngCorr][0]),
+      .intake_ready_o(corr_ready),
+      .settings_i    (settings),
+      .cmd_i         (cmd),
+      .level_i       (level),
+      .tick_i        (tick),
+      .cand_valid_o  (cand_valid[EngCorr]),
+      .cand_o        (cand[EngCorr]),
+      .cand_ready_i  (cand_ready[EngCorr]),
+      .events_o      (burst_events[EngCorr]),
+      .table_events_o(table_events[EngCorr]),
+      .sweep_busy_o  (corr_sweep_busy)
+  );
+
+  assign intake_pop[EngCorr] = {1'b0, corr_ready};
 
   // ISSUE QUEUE
   apf_issue #(
