@@ -480,9 +480,7 @@ cycle ``c + 4`` at a larger distance, and the level-0 sample counter moves in
 that cycle. A flush in cycle ``f`` ends every access whose candidates are due
 in cycle ``f`` or later, so such an access gives no candidates and does not
 move the counter. Candidates that come due while the engine is disabled are
-lost without counting. A flush does not change the exit rule above, and an
-access that leaves during the table sweep is dropped and counted also when the
-engine is disabled.
+lost without counting. A flush does not change the exit rule above.
 
 Table sweep
 ~~~~~~~~~~~
