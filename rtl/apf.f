@@ -7,6 +7,8 @@ rtl/apf_stride.sv
 rtl/apf_stream.sv
 rtl/apf_spatial_burst.sv
 rtl/apf_spatial.sv
+rtl/apf_corr_burst.sv
+rtl/apf_corr.sv
 rtl/apf_pending.sv
 rtl/apf_inflight.sv
 rtl/apf_issue.sv
