@@ -4,6 +4,7 @@ BUILD := build
 export TMPDIR := /tmp
 
 VERILATOR := verilator
+FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
@@ -16,9 +17,11 @@ lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/apf.f --top-module apf_top
 	slang -q -Werror -f rtl/apf.f --top apf_top
 
+MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeram_256x128.lib)
+
 elab:
 	@mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab.log -p "read_liberty -lib $(MACRO_LIBS); script syn/elab.ys"
 
 # TESTS
 test: model-test unit sim-run
@@ -52,7 +55,6 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS
-FLOW_HOME ?= /opt/orfs/flow
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=4
 

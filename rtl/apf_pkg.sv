@@ -23,10 +23,8 @@ package apf_pkg;
   localparam int unsigned DegW = 4;  // degree 1..8
   localparam int unsigned MaxDistance = 64;
   localparam int unsigned MaxDegree = 8;
-  localparam logic [NumEngines-1:0] EnginesBuilt = 4'b0011;  // stride and stream
-  // The stream engine starts disabled. With the stride engine on, it proposes the lines that a
-  // struct stride skips until the throttle has lowered it, which costs accuracy on such loops.
-  localparam logic [NumEngines-1:0] EnginesOnAtReset = 4'b0001;
+  localparam logic [NumEngines-1:0] EnginesBuilt = 4'b1111;
+  localparam logic [NumEngines-1:0] EnginesOnAtReset = 4'b1111;
 
   // ISSUE SIDE
   localparam int unsigned MaxInflight = 48;
