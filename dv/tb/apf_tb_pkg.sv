@@ -18,7 +18,7 @@ package apf_tb_pkg;
   localparam int unsigned RegStream = 'h034;
 
   localparam int unsigned IdValue = 'h41504601;
-  localparam int unsigned EnginesBuiltMask = 'h3;
+  localparam int unsigned EnginesBuiltMask = 'hF;
 
   localparam int unsigned CmdFlush = 'h1;
   localparam int unsigned CmdClearCounters = 'h2;
@@ -28,8 +28,8 @@ package apf_tb_pkg;
   localparam int unsigned StatusTimeoutBit = 9;
 
   // reset values
-  localparam int unsigned CtrlReset = 'h00000313;
-  localparam int unsigned LevelsReset = 'h00000022;
+  localparam int unsigned CtrlReset = 'h00000FF3;
+  localparam int unsigned LevelsReset = 'h00002222;
   localparam int unsigned IssueReset = 'h00004130;
   localparam int unsigned AgeReset = 'h01000020;
   localparam int unsigned EpochReset = 'h00001000;
