@@ -377,32 +377,39 @@ one candidate. Every candidate carries confidence 2 and the trigger's page or
 region, which always contains it.
 
 The engine takes accesses from its intake FIFO in order, up to two a cycle.
-The oldest access leaves in every cycle in which the FIFO is not empty, and
-the second oldest leaves with it unless both would allocate (the second's
-region is in the table after the first's update, or both only set bits), so
-the FIFO's timing is a function of the access sequence. An access presented in
-port cycle ``p`` leaves in cycle ``c >= p + 4`` and uses the settings written
-before cycle ``c``. An access that leaves while the engine is disabled is
-discarded, and during the table sweep (see below) it is dropped and counted in
-the engine's intake drops. A discarded or dropped access allocates nothing, so
-two accesses leave together in every such cycle. When the first access of a
-pair touches the LRU entry, the second's allocation replaces the entry that is
-then the least recently used.
+The oldest access leaves in every cycle in which the FIFO is not empty. The
+second oldest leaves with it when both lie in one region, and also whenever
+the engine is disabled or its sweep runs, and otherwise it waits for the next
+cycle. So the FIFO's timing is a function of the access sequence, and at most
+the first access of a cycle allocates. An access presented in port cycle ``p``
+leaves in cycle ``c >= p + 4`` and uses the settings written before cycle
+``c``. An access that leaves while the engine is disabled is discarded, and
+during the table sweep (see below) it is dropped and counted in the engine's
+intake drops. A discarded or dropped access allocates nothing.
+
+We pair accesses by region rather than by their table outcome because the
+outcome needs the 64-entry compare, and a pop decided behind that compare does
+not meet the 575 MHz clock. The compare therefore has a cycle of its own, and
+an access that leaves in cycle ``c`` is applied to the table in cycle
+``c + 2``, the apply cycle.
 
 The pattern history table's port is shared by reads, writes and the sweep, with
-these timings:
+these timings, where ``a`` is the apply cycle of an allocation:
 
-* The read of an allocation in cycle ``c`` uses the port in cycle ``c + 1``.
-* The write of a replaced generation enters a 4-entry write buffer at the end
-  of cycle ``c``, after that cycle's drain below. When the buffer then holds 5
-  writes, its oldest is dropped and counted in the pattern write drops.
+* The read of the allocation uses the port in cycle ``a + 1``.
+* The write of the generation it replaces enters a 4-entry write buffer at the
+  end of cycle ``a``, after that cycle's drain below. When the buffer then
+  holds 5 writes, its oldest is dropped and counted in the pattern write drops.
 * In every cycle in which no read uses the port, the buffer's oldest write is
   written to the SRAM and leaves the buffer at the end of that cycle.
 * A read returns the newest buffered write with the same index, and otherwise
   the SRAM's entry.
 
 The buffer timing is a function of the access sequence, so a dropped write is
-predicted exactly by a model that keeps the same buffer.
+predicted exactly by a model that keeps the same buffer. The sweep and the
+flush act in the port's cycles, and a flush ends every access that has left
+the FIFO but has not yet been applied, so the two-cycle offset between leaving
+and applying cannot be seen at the ports.
 
 Correlation engine
 ~~~~~~~~~~~~~~~~~~

@@ -81,6 +81,14 @@ module apf_spatial
     logic [SampleShiftW-1:0] level0_shift;
   } lookup_t;
 
+  // A pair of accesses to one region, the first of which may allocate
+  typedef struct packed {
+    lookup_t               lookup;
+    logic                  two;
+    logic [RegionOffW-1:0] second;  // offset of the second access
+    logic [HashKeptW-1:0]  hash;
+  } pair_t;
+
   // FUNCTIONS
   function automatic int unsigned age_bit(input int unsigned older, input int unsigned younger);
     return older * Regions - (older * (older + 1)) / 2 + (younger - older - 1);
@@ -149,40 +157,100 @@ module apf_spatial
   assign sweeping = sweep_active_q || cmd_i.flush;
   assign sweep_busy_o = sweeping;
 
-  // STAGE 0: INTAKE LOOKUP
+  // STAGE 0: POP
+  // Two accesses leave together only when they share a region, so the pop needs no table lookup
+  // and at most the first of a pair allocates. Dropped and discarded accesses always leave two a
+  // cycle.
   logic enable;
-  logic [1:0][LineW-1:0] line;
-  logic [1:0][RegionW-1:0] region;
-  logic [1:0][RegionOffW-1:0] offset;
-  logic [1:0][HashKeptW-1:0] hash;
-  logic [1:0][Regions-1:0] match;
+  logic train;
   logic same;
+  logic [1:0] take;
+  pair_t pair_s0;
 
   assign enable = settings_i.engine[EngSpatial].enable;
+  assign train = enable && !sweeping;
+  assign same = intake_i[0].addr[PaW-1:LineOffW+RegionOffW]
+      == intake_i[1].addr[PaW-1:LineOffW+RegionOffW];
 
-  for (genvar k = 0; k < 2; k++) begin : g_head
-    // The index and the tag take the low bits of the hash.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PcHashW-1:0] full_hash;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign full_hash = pc_hash(intake_i[k].pc);
-    assign line[k]   = line_of(intake_i[k].addr);
-    assign region[k] = line[k][LineW-1:RegionOffW];
-    assign offset[k] = line[k][RegionOffW-1:0];
-    assign hash[k]   = full_hash[HashKeptW-1:0];
-    for (genvar r = 0; r < Regions; r++) begin : g_match
-      assign match[k][r] = valid_q[r] && (generation_q[r].region == region[k]);
+  assign take[0] = intake_valid_i[0];
+  assign take[1] = intake_valid_i[0] && intake_valid_i[1] && (!train || same);
+  assign intake_pop_o = take;
+
+  // Settings and levels are taken in the cycle in which the access leaves the intake FIFO.
+  always_comb begin : p_pair
+    logic [HashKeptW-1:0] hash;
+    logic [LineW-1:0] line;
+    level_row_t row;
+    logic adaptive;
+    logic [LevelW-1:0] level;
+    hash = HashKeptW'(pc_hash(intake_i[0].pc));
+    line = line_of(intake_i[0].addr);
+    adaptive = settings_i.engine[EngSpatial].adaptive;
+    level = level_i[intake_i[0].gen][EngSpatial];
+    row = row_of(settings_i.engine[EngSpatial], level);
+    pair_s0.two = take[1];
+    pair_s0.second = intake_i[1].addr[LineOffW+:RegionOffW];
+    pair_s0.hash = hash;
+    pair_s0.lookup.line = line;
+    pair_s0.lookup.tag = hash[HashKeptW-1:6];
+    pair_s0.lookup.region_2m = settings_i.region_2m && intake_i[0].large_page;
+    pair_s0.lookup.distance = row.distance;
+    pair_s0.lookup.limit = LimitW'({row.degree, 2'b00});
+    pair_s0.lookup.fill = (row.l2_fill && (SpatialConf >= settings_i.l2_fill_threshold))
+        ? FillL2 : FillLlc;
+    pair_s0.lookup.sampled = adaptive && (level == '0);
+    pair_s0.lookup.level0_shift = settings_i.level0_shift;
+  end
+
+  logic  valid_s1_q;
+  pair_t pair_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage0_control
+    if (!rst_ni) begin
+      valid_s1_q <= 1'b0;
+    end else begin
+      valid_s1_q <= train && take[0];
     end
   end
 
-  assign same = region[0] == region[1];
+  always_ff @(posedge clk_i) begin : p_stage0_data
+    if (train && take[0]) pair_s1_q <= pair_s0;
+  end
 
-  // STAGE 0: REPLACEMENT CHOICE
-  // The oldest and the second oldest entry come from the age matrix alone, so they are ready
-  // beside the compare. The second is the victim when the older access of the pair has just
-  // touched the oldest.
+  // STAGE 1: TABLE COMPARE
+  // The pair in stage 2 updates the table at the end of this cycle, so its region is compared
+  // here too and stage 2 corrects the one entry that it allocated.
+  logic valid_s2_q;
+  pair_t pair_s2_q;
+  logic [Regions-1:0] match_s1;
+  logic [Regions-1:0] match_q;
+  logic follows_q;  // stage 2 held the same region one cycle earlier
+
+  for (genvar r = 0; r < Regions; r++) begin : g_match
+    assign match_s1[r] = valid_q[r]
+        && (generation_q[r].region == pair_s1_q.lookup.line[LineW-1:RegionOffW]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage1_control
+    if (!rst_ni) begin
+      valid_s2_q <= 1'b0;
+    end else begin
+      valid_s2_q <= valid_s1_q && !cmd_i.flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_stage1_data
+    if (valid_s1_q) begin
+      pair_s2_q <= pair_s1_q;
+      match_q <= match_s1;
+      follows_q <= valid_s2_q && (pair_s2_q.lookup.line[LineW-1:RegionOffW]
+          == pair_s1_q.lookup.line[LineW-1:RegionOffW]);
+    end
+  end
+
+  // STAGE 2: REPLACEMENT CHOICE
+  // The victim comes from the age matrix alone, beside the match correction.
   logic [Regions-1:0] oldest;
-  logic [Regions-1:0] second;
   logic [Regions-1:0] free;
   logic full;
 
@@ -200,67 +268,52 @@ module apf_spatial
     end
 
     assign oldest[v] = &earlier;
-    assign second[v] = !oldest[v] && (&(earlier | oldest));
   end
 
   assign free = lowest(~valid_q);
   assign full = &valid_q;
 
-  // STAGE 0: POP AND APPLY
-  // Two accesses leave together unless both allocate, so at most one allocation is made a cycle.
-  logic hit0;
-  logic hit1;
-  logic train;
-  logic [1:0] take;
-  logic [1:0] apply;
-  logic [Regions-1:0] evicted0;
-  logic [Regions-1:0] slot0;
-  logic [Regions-1:0] slot1;
-  logic alloc0;
-  logic alloc1;
+  // STAGE 2: APPLY
+  logic apply;
+  logic [Regions-1:0] match;
+  logic hit;
+  logic [Regions-1:0] slot;
   logic alloc;
   logic evict;
-  logic [Regions-1:0] alloc_slot;
-  logic [Regions-1:0] victim;
+  logic last_alloc_q;
+  logic [Regions-1:0] last_slot_q;
 
   always_comb begin : p_apply
-    logic [Regions-1:0] replace1;
-    hit0 = |match[0];
-    evicted0 = (!hit0 && full) ? oldest : '0;
-    hit1 = same || (|(match[1] & ~evicted0));
-    train = enable && !sweeping;
-
-    take[0] = intake_valid_i[0];
-    take[1] = intake_valid_i[0] && intake_valid_i[1] && (!train || hit0 || hit1);
-    apply = train ? take : 2'b00;
-
-    replace1 = (|(match[0] & oldest)) ? second : oldest;
-    slot0 = hit0 ? match[0] : (full ? oldest : free);
-    if (same) begin
-      slot1 = slot0;
-    end else if (hit1) begin
-      slot1 = match[1];
-    end else begin
-      slot1 = full ? replace1 : free;
-    end
-
-    alloc0 = apply[0] && !hit0;
-    alloc1 = apply[1] && !hit1;
-    alloc = alloc0 || alloc1;
-    alloc_slot = alloc1 ? slot1 : slot0;
+    match = match_q;
+    if (last_alloc_q) match = (match_q & ~last_slot_q) | (follows_q ? last_slot_q : '0);
+    apply = valid_s2_q && !cmd_i.flush;
+    hit   = |match;
+    slot  = hit ? match : (full ? oldest : free);
+    alloc = apply && !hit;
     evict = alloc && full;
-    victim = alloc1 ? replace1 : oldest;
   end
 
-  assign intake_pop_o = take;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_last
+    if (!rst_ni) begin
+      last_alloc_q <= 1'b0;
+      last_slot_q  <= '0;
+    end else begin
+      last_alloc_q <= alloc;
+      last_slot_q  <= slot;
+    end
+  end
 
-  // STAGE 0: TABLE WRITE
-  logic [1:0][RegionLines-1:0] bit_of;
+  // STAGE 2: TABLE WRITE
+  logic [RegionLines-1:0] bits;
   generation_t fresh;
 
-  assign bit_of[0] = RegionLines'(1) << offset[0];
-  assign bit_of[1] = RegionLines'(1) << offset[1];
-  assign fresh = '{region: region[alloc1], hash: hash[alloc1], offset: offset[alloc1]};
+  assign bits = (RegionLines'(1) << pair_s2_q.lookup.line[RegionOffW-1:0])
+      | (pair_s2_q.two ? RegionLines'(1) << pair_s2_q.second : '0);
+  assign fresh = '{
+          region: pair_s2_q.lookup.line[LineW-1:RegionOffW],
+          hash: pair_s2_q.hash,
+          offset: pair_s2_q.lookup.line[RegionOffW-1:0]
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_table_control
     if (!rst_ni) begin
@@ -268,37 +321,33 @@ module apf_spatial
     end else if (cmd_i.flush) begin
       valid_q <= '0;
     end else if (alloc) begin
-      valid_q <= valid_q | alloc_slot;
+      valid_q <= valid_q | slot;
     end
   end
 
   always_ff @(posedge clk_i) begin : p_table_data
     for (int r = 0; r < Regions; r++) begin
-      logic [RegionLines-1:0] kept;
-      logic [RegionLines-1:0] added;
-      kept = (alloc && alloc_slot[r]) ? '0 : footprint_q[r];
-      added = ((apply[0] && slot0[r]) ? bit_of[0] : '0) | ((apply[1] && slot1[r]) ? bit_of[1] : '0);
-      if (|apply) footprint_q[r] <= kept | added;
-      if (alloc && alloc_slot[r]) generation_q[r] <= fresh;
+      if (apply && slot[r]) begin
+        footprint_q[r] <= (alloc ? '0 : footprint_q[r]) | bits;
+      end
+      if (alloc && slot[r]) generation_q[r] <= fresh;
     end
   end
 
-  // The later access of a pair becomes the youngest.
+  // The applied entry becomes the youngest.
   for (genvar a = 0; a < Regions; a++) begin : g_age_row
     for (genvar b = a + 1; b < Regions; b++) begin : g_age
       always_ff @(posedge clk_i or negedge rst_ni) begin : p_lru
         if (!rst_ni) begin
           older_q[age_bit(a, b)] <= 1'b1;
-        end else if (apply[1] && (slot1[a] || slot1[b])) begin
-          older_q[age_bit(a, b)] <= slot1[b];
-        end else if (apply[0] && (slot0[a] || slot0[b])) begin
-          older_q[age_bit(a, b)] <= slot0[b];
+        end else if (apply && (slot[a] || slot[b])) begin
+          older_q[age_bit(a, b)] <= slot[b];
         end
       end
     end
   end
 
-  // STAGE 0: REPLACED GENERATION
+  // STAGE 2: REPLACED GENERATION
   write_t replaced;
 
   always_comb begin : p_replaced
@@ -307,7 +356,7 @@ module apf_spatial
     picked  = '0;
     pattern = '0;
     for (int r = 0; r < Regions; r++) begin
-      if (victim[r]) begin
+      if (oldest[r]) begin
         picked  = picked | generation_q[r];
         pattern = pattern | footprint_q[r];
       end
@@ -317,44 +366,23 @@ module apf_spatial
     replaced.pattern = pattern;
   end
 
-  // STAGE 0: SETTINGS
-  // Settings and levels are taken in the cycle in which the access leaves the intake FIFO.
-  lookup_t lookup_s0;
+  // STAGE 3: PATTERN READ
+  logic valid_s3_q;
+  lookup_t lookup_s3_q;
+  logic [IndexW-1:0] index_s3_q;
 
-  always_comb begin : p_lookup
-    level_row_t row;
-    logic adaptive;
-    logic [LevelW-1:0] level;
-    adaptive = settings_i.engine[EngSpatial].adaptive;
-    level = level_i[intake_i[alloc1].gen][EngSpatial];
-    row = row_of(settings_i.engine[EngSpatial], level);
-    lookup_s0.line = line[alloc1];
-    lookup_s0.tag = hash[alloc1][HashKeptW-1:6];
-    lookup_s0.region_2m = settings_i.region_2m && intake_i[alloc1].large_page;
-    lookup_s0.distance = row.distance;
-    lookup_s0.limit = LimitW'({row.degree, 2'b00});
-    lookup_s0.fill = (row.l2_fill && (SpatialConf >= settings_i.l2_fill_threshold)) ? FillL2 : FillLlc;
-    lookup_s0.sampled = adaptive && (level == '0);
-    lookup_s0.level0_shift = settings_i.level0_shift;
-  end
-
-  // STAGE 1: PATTERN READ
-  logic valid_s1_q;
-  lookup_t lookup_s1_q;
-  logic [IndexW-1:0] index_s1_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage0_control
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage2_control
     if (!rst_ni) begin
-      valid_s1_q <= 1'b0;
+      valid_s3_q <= 1'b0;
     end else begin
-      valid_s1_q <= alloc;
+      valid_s3_q <= alloc;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_stage0_data
+  always_ff @(posedge clk_i) begin : p_stage2_data
     if (alloc) begin
-      lookup_s1_q <= lookup_s0;
-      index_s1_q  <= index_of(hash[alloc1][5:0], offset[alloc1]);
+      lookup_s3_q <= pair_s2_q.lookup;
+      index_s3_q  <= index_of(pair_s2_q.hash[5:0], pair_s2_q.lookup.line[RegionOffW-1:0]);
     end
   end
 
@@ -368,7 +396,7 @@ module apf_spatial
   logic overflow;
   logic shift;
 
-  assign read = valid_s1_q && !cmd_i.flush;
+  assign read = valid_s3_q && !cmd_i.flush;
   assign drain = (buffer_count_q != '0) && !read && !sweeping;
   assign overflow = evict && !drain && (buffer_count_q == BufferCountW'(BufferDepth));
   assign shift = drain || overflow;
@@ -403,7 +431,7 @@ module apf_spatial
     buffer_hit  = 1'b0;
     buffer_word = '0;
     for (int b = 0; b < BufferDepth; b++) begin
-      if ((BufferCountW'(b) < buffer_count_q) && (buffer_q[b].index == index_s1_q)) begin
+      if ((BufferCountW'(b) < buffer_count_q) && (buffer_q[b].index == index_s3_q)) begin
         buffer_hit  = 1'b1;
         buffer_word = '{valid: 1'b1, tag: buffer_q[b].tag, pattern: buffer_q[b].pattern};
       end
@@ -426,7 +454,7 @@ module apf_spatial
       ram_address = cmd_i.flush ? '0 : sweep_index_q;
       ram_write_word = '0;
     end else if (read) begin
-      ram_address = index_s1_q;
+      ram_address = index_s3_q;
     end
   end
 
@@ -456,52 +484,52 @@ module apf_spatial
     end
   end
 
-  // STAGE 2: READ DATA
-  logic valid_s2_q;
-  lookup_t lookup_s2_q;
-  logic buffer_hit_s2_q;
-  word_t buffer_word_s2_q;
+  // STAGE 4: READ DATA
+  logic valid_s4_q;
+  lookup_t lookup_s4_q;
+  logic buffer_hit_s4_q;
+  word_t buffer_word_s4_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage1_control
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage3_control
     if (!rst_ni) begin
-      valid_s2_q <= 1'b0;
+      valid_s4_q <= 1'b0;
     end else begin
-      valid_s2_q <= read;
+      valid_s4_q <= read;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_stage1_data
+  always_ff @(posedge clk_i) begin : p_stage3_data
     if (read) begin
-      lookup_s2_q <= lookup_s1_q;
-      buffer_hit_s2_q <= buffer_hit;
-      buffer_word_s2_q <= buffer_word;
+      lookup_s4_q <= lookup_s3_q;
+      buffer_hit_s4_q <= buffer_hit;
+      buffer_word_s4_q <= buffer_word;
     end
   end
 
-  logic valid_s3_q;
-  lookup_t lookup_s3_q;
-  logic buffer_hit_s3_q;
-  word_t buffer_word_s3_q;
-  word_t ram_word_s3_q;
+  logic valid_s5_q;
+  lookup_t lookup_s5_q;
+  logic buffer_hit_s5_q;
+  word_t buffer_word_s5_q;
+  word_t ram_word_s5_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage2_control
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage4_control
     if (!rst_ni) begin
-      valid_s3_q <= 1'b0;
+      valid_s5_q <= 1'b0;
     end else begin
-      valid_s3_q <= valid_s2_q && !cmd_i.flush;
+      valid_s5_q <= valid_s4_q && !cmd_i.flush;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_stage2_data
-    if (valid_s2_q) begin
-      lookup_s3_q <= lookup_s2_q;
-      buffer_hit_s3_q <= buffer_hit_s2_q;
-      buffer_word_s3_q <= buffer_word_s2_q;
-      ram_word_s3_q <= ram_read_word;
+  always_ff @(posedge clk_i) begin : p_stage4_data
+    if (valid_s4_q) begin
+      lookup_s5_q <= lookup_s4_q;
+      buffer_hit_s5_q <= buffer_hit_s4_q;
+      buffer_word_s5_q <= buffer_word_s4_q;
+      ram_word_s5_q <= ram_read_word;
     end
   end
 
-  // STAGE 3: TRIGGER
+  // STAGE 5: TRIGGER
   word_t word;
   logic trigger;
   logic [OrderW-1:0] order;
@@ -511,17 +539,17 @@ module apf_spatial
   logic [SampleW-1:0] sample_q;
   logic [SampleW-1:0] sample_next;
 
-  assign word = buffer_hit_s3_q ? buffer_word_s3_q : ram_word_s3_q;
-  assign trigger = valid_s3_q && !cmd_i.flush && word.valid && (word.tag == lookup_s3_q.tag);
-  assign order = order_of(word.pattern, lookup_s3_q.line[RegionOffW-1:0], lookup_s3_q.distance);
+  assign word = buffer_hit_s5_q ? buffer_word_s5_q : ram_word_s5_q;
+  assign trigger = valid_s5_q && !cmd_i.flush && word.valid && (word.tag == lookup_s5_q.tag);
+  assign order = order_of(word.pattern, lookup_s5_q.line[RegionOffW-1:0], lookup_s5_q.distance);
   assign wants = trigger && (order != '0);
 
   always_comb begin : p_sample
     logic [SampleW-1:0] mask;
-    mask = ~({SampleW{1'b1}} << lookup_s3_q.level0_shift);
-    suppress = lookup_s3_q.sampled && (sample_q != '0);
+    mask = ~({SampleW{1'b1}} << lookup_s5_q.level0_shift);
+    suppress = lookup_s5_q.sampled && (sample_q != '0);
     sample_next = sample_q;
-    if (wants && lookup_s3_q.sampled) sample_next = (sample_q + 1'b1) & mask;
+    if (wants && lookup_s5_q.sampled) sample_next = (sample_q + 1'b1) & mask;
     push = wants && !suppress;
   end
 
@@ -530,6 +558,32 @@ module apf_spatial
       sample_q <= '0;
     end else begin
       sample_q <= sample_next;
+    end
+  end
+
+  // STAGE 6: BURST PUSH
+  logic push_q;
+  logic [LineW-1:0] trigger_line_q;
+  logic [OrderW-1:0] order_q;
+  logic [LimitW-1:0] limit_q;
+  logic region_2m_q;
+  fill_e fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage5_control
+    if (!rst_ni) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_stage5_data
+    if (push) begin
+      trigger_line_q <= lookup_s5_q.line;
+      order_q <= order;
+      limit_q <= lookup_s5_q.limit;
+      region_2m_q <= lookup_s5_q.region_2m;
+      fill_q <= lookup_s5_q.fill;
     end
   end
 
@@ -545,12 +599,12 @@ module apf_spatial
       .flush_i       (cmd_i.flush),
       .tick_i        (tick_i),
       .age_limit_i   (settings_i.age_limit),
-      .push_i        (push),
-      .trigger_line_i(lookup_s3_q.line),
-      .order_i       (order),
-      .limit_i       (lookup_s3_q.limit),
-      .region_2m_i   (lookup_s3_q.region_2m),
-      .fill_i        (lookup_s3_q.fill),
+      .push_i        (push_q),
+      .trigger_line_i(trigger_line_q),
+      .order_i       (order_q),
+      .limit_i       (limit_q),
+      .region_2m_i   (region_2m_q),
+      .fill_i        (fill_q),
       .cand_valid_o  (cand_valid_o),
       .cand_o        (cand_o),
       .cand_ready_i  (cand_ready_i),
@@ -578,24 +632,29 @@ module apf_spatial
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (intake_pop_o & ~intake_valid_i) == 2'b00);
 
-  a_one_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc0 && alloc1));
+  a_pair_one_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   intake_pop_o[1] && enable && !sweeping |-> same);
 
-  a_slots_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!apply[0] || $onehot(
-      slot0
-  )) && (!apply[1] || $onehot(
-      slot1
-  )));
+  a_slot_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply |-> $onehot(slot));
 
   a_oldest_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(oldest) && $onehot(second));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(oldest));
 
-  a_victim_is_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evict |-> victim == alloc_slot);
+  // The corrected match equals a compare against the table as it is now.
+  logic [Regions-1:0] match_now;
+
+  for (genvar r = 0; r < Regions; r++) begin : g_match_now
+    assign match_now[r] = valid_q[r]
+        && (generation_q[r].region == pair_s2_q.lookup.line[LineW-1:RegionOffW]);
+  end
+
+  a_forwarding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply |-> match == match_now);
 
   a_no_sweep_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_s1_q && sweep_active_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_s3_q && sweep_active_q));
 
   a_buffer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -38,48 +38,56 @@ module apf_spatial_burst
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned UsedW = $clog2(Depth + 1);
-  localparam int unsigned RankW = $clog2(OrderW);
+  localparam int unsigned GroupW = 8;
+  localparam int unsigned Groups = (OrderW + GroupW - 1) / GroupW;
+  localparam int unsigned PaddedW = Groups * GroupW;
+  localparam int unsigned RankW = $clog2(PaddedW);
 
   typedef struct packed {
-    logic [LineW-1:0]  trigger_line;
-    logic [OrderW-1:0] order;         // candidates not yet presented
-    logic [LimitW-1:0] left;          // candidates the count limit still allows
-    logic              region_2m;
-    fill_e             fill;
-    logic [AgeW-1:0]   age;
+    logic [LineW-1:0] trigger_line;
+    logic [RegionOffW-1:0] offset;  // candidate presented now
+    logic [OrderW-1:0] rest;  // candidates after it
+    logic [LimitW-1:0] left;  // candidates the count limit still allows, this one included
+    logic region_2m;
+    fill_e fill;
+    logic [AgeW-1:0] age;
   } slot_t;
 
-  // Candidate of one slot and what remains after it
   typedef struct packed {
     logic [RegionOffW-1:0] offset;
     logic [OrderW-1:0]     rest;
-    logic                  last;
-  } next_t;
+  } pick_t;
 
   function automatic logic [PtrW-1:0] wrap(input logic [PtrW:0] index);
     return (index >= (PtrW + 1)'(Depth)) ? PtrW'(index - (PtrW + 1)'(Depth)) : PtrW'(index);
   endfunction
 
-  function automatic next_t next_of(input logic [OrderW-1:0] order, input logic [LimitW-1:0] left,
-                                    input logic [RegionOffW-1:0] t);
-    next_t result;
-    logic [OrderW-1:0] below;
-    logic [OrderW-1:0] first;
+  function automatic logic [2:0] lowest8(input logic [GroupW-1:0] bits);
+    for (int j = 0; j < GroupW; j++) begin
+      if (bits[j]) return 3'(j);
+    end
+    return '0;
+  endfunction
+
+  // The first set bit is found by group and then within the group, so the search stays shallow.
+  function automatic pick_t pick(input logic [OrderW-1:0] order, input logic [RegionOffW-1:0] t);
+    pick_t result;
+    logic [PaddedW-1:0] padded;
+    logic [Groups-1:0] any;
+    logic [GroupW-1:0] group_bits;
     logic [RankW-1:0] rank;
     logic [RegionOffW-1:0] step;
-    below = '0;
-    for (int j = 1; j < OrderW; j++) begin
-      below[j] = below[j-1] || order[j-1];
+    padded = PaddedW'(order);
+    for (int g = 0; g < Groups; g++) begin
+      any[g] = |padded[g*GroupW+:GroupW];
     end
-    first = order & ~below;
-    rank  = '0;
-    for (int j = 0; j < OrderW; j++) begin
-      if (first[j]) rank = rank | RankW'(j);
-    end
+    rank = '0;
+    rank[RankW-1:3] = (RankW - 3)'(lowest8(GroupW'(any)));
+    group_bits = padded[rank[RankW-1:3]*GroupW+:GroupW];
+    rank[2:0] = lowest8(group_bits);
     step = RegionOffW'(rank >> 1) + RegionOffW'(1);
     result.offset = rank[0] ? t - step : t + step;
-    result.rest = order & ~first;
-    result.last = (left <= LimitW'(1)) || (result.rest == '0);
+    result.rest = order & ~(OrderW'(1) << rank);
     return result;
   endfunction
 
@@ -90,38 +98,31 @@ module apf_spatial_burst
   logic [UsedW-1:0] used_q;
 
   // HEAD
-  // Every slot finds its next candidate, so the head select follows the priority search.
-  next_t [Depth-1:0] next;
+  // The candidate comes from flops, and the search for the next one runs beside it.
   slot_t head;
-  logic [RegionOffW-1:0] head_offset;
-  logic head_last;
+  pick_t head_next;
   logic live;
   logic expired;
+  logic last;
   logic fire;
   logic pop;
   logic advance;
 
-  always_comb begin : p_next
-    for (int s = 0; s < Depth; s++) begin
-      next[s] = next_of(slot_q[s].order, slot_q[s].left, slot_q[s].trigger_line[RegionOffW-1:0]);
-    end
-  end
-
   assign head = slot_q[head_q];
-  assign head_offset = next[head_q].offset;
-  assign head_last = next[head_q].last;
+  assign head_next = pick(head.rest, head.trigger_line[RegionOffW-1:0]);
   assign live = enable_i && !flush_i && (used_q != '0);
   assign expired = head.age >= age_limit_i;
+  assign last = (head.left <= LimitW'(1)) || (head.rest == '0);
 
   assign cand_valid_o = live && !expired;
   assign age_out_o = live && expired;
   assign fire = cand_valid_o && cand_ready_i;
-  assign pop = live && (expired || (fire && head_last));
-  assign advance = fire && !head_last;
+  assign pop = live && (expired || (fire && last));
+  assign advance = fire && !last;
 
   always_comb begin : p_cand
     cand_o = '0;
-    cand_o.line = {head.trigger_line[LineW-1:RegionOffW], head_offset};
+    cand_o.line = {head.trigger_line[LineW-1:RegionOffW], head.offset};
     cand_o.trigger_line = head.trigger_line;
     cand_o.region_2m = head.region_2m;
     cand_o.no_limit = 1'b0;
@@ -155,16 +156,22 @@ module apf_spatial_burst
   end
 
   // SLOTS
+  pick_t first;
+
+  assign first = pick(order_i, trigger_line_i[RegionOffW-1:0]);
+
   always_ff @(posedge clk_i) begin : p_slots
     for (int s = 0; s < Depth; s++) begin
       if (tick_i && (slot_q[s].age != '1)) slot_q[s].age <= slot_q[s].age + 1'b1;
       if (advance && (head_q == PtrW'(s))) begin
-        slot_q[s].order <= next[s].rest;
-        slot_q[s].left  <= slot_q[s].left - 1'b1;
+        slot_q[s].offset <= head_next.offset;
+        slot_q[s].rest   <= head_next.rest;
+        slot_q[s].left   <= slot_q[s].left - 1'b1;
       end
       if (write && (tail_q == PtrW'(s))) begin
         slot_q[s].trigger_line <= trigger_line_i;
-        slot_q[s].order <= order_i;
+        slot_q[s].offset <= first.offset;
+        slot_q[s].rest <= first.rest;
         slot_q[s].left <= limit_i;
         slot_q[s].region_2m <= region_2m_i;
         slot_q[s].fill <= fill_i;
@@ -183,8 +190,7 @@ module apf_spatial_burst
                    push_i |-> (order_i != '0) && (limit_i != '0));
 
   a_head_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   live |-> (head.order != '0) && (head.left != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live |-> head.left != '0);
 
   a_cand_in_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

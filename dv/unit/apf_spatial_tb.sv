@@ -6,7 +6,9 @@ module apf_spatial_tb;
   localparam int unsigned Entries = DefaultCfg.PatternEntries;
   localparam int unsigned BufferDepth = DefaultCfg.PatternBuffer;
   localparam int unsigned BurstDepth = DefaultCfg.BurstDepth;
-  localparam int unsigned ReadToPush = 2;  // pattern read to burst push, in cycles
+  localparam int unsigned LeaveToApply = 2;  // intake pop to table update, in cycles
+  localparam int unsigned ReadToSample = 2;  // pattern read to the level-0 sample, in cycles
+  localparam int unsigned ReadToPush = 3;  // pattern read to burst push, in cycles
 
   typedef struct {
     int index;
@@ -42,6 +44,14 @@ module apf_spatial_tb;
 
   typedef struct {
     int due;
+    obs_t access;
+    lookup_t lookup;
+  } pending_t;
+
+  typedef struct {
+    int due;
+    bit sampled;
+    bit pass;
     lookup_t lookup;
     int count;  // candidates before sampling
     burst_t burst;
@@ -143,6 +153,7 @@ module apf_spatial_tb;
   int m_sample;
   launch_t m_launch[$];
   burst_t m_burst[$];
+  pending_t m_pending[$];
   int pattern_drops_model;
   int sweep_drops_model;
   int burst_drops_model;
@@ -162,6 +173,7 @@ module apf_spatial_tb;
     m_sample = 0;
     m_launch.delete();
     m_burst.delete();
+    m_pending.delete();
   endfunction
 
   function automatic int hash_of(input logic [PcW-1:0] pc);
@@ -193,13 +205,33 @@ module apf_spatial_tb;
     return victim;
   endfunction
 
+  // Settings of an access as it leaves the intake FIFO
+  function automatic lookup_t lookup_of(input obs_t access);
+    level_row_t row;
+    longint line;
+    line = longint'(line_of(access.addr));
+    row  = row_now(access);
+    return
+    '{
+        line: line,
+        index: index_of(hash_of(access.pc), int'(line % RegionLines)),
+        tag: hash_of(access.pc) >> 6,
+        distance: int'(row.distance),
+        limit: 4 * int'(row.degree),
+        fill: (row.l2_fill && (SpatialConf >= settings.l2_fill_threshold)) ? FillL2 : FillLlc,
+        sampled: settings.engine[EngSpatial].adaptive && (level[access.gen][EngSpatial] == 0),
+        shift: int'(settings.level0_shift),
+        region_2m: settings.region_2m && access.large_page
+    }
+    ;
+  endfunction
+
   // Applies one access, and returns whether it allocated
-  function automatic bit model_apply(input obs_t access);
+  function automatic bit model_apply(input obs_t access, input lookup_t lookup);
     longint line;
     longint region;
     int offset;
     int r;
-    level_row_t row;
     line = longint'(line_of(access.addr));
     region = line >> RegionOffW;
     offset = int'(line % RegionLines);
@@ -224,24 +256,8 @@ module apf_spatial_tb;
     m_offset[r] = offset;
     m_footprint[r] = RegionLines'(1) << offset;
     m_used[r] = ++m_clock;
-    row = row_now(access);
-    m_read = '{
-        line: line,
-        index: index_of(m_hash[r], offset),
-        tag: m_hash[r] >> 6,
-        distance: int'(row.distance),
-        limit: 4 * int'(row.degree),
-        fill: (row.l2_fill && (SpatialConf >= settings.l2_fill_threshold)) ? FillL2 : FillLlc,
-        sampled: settings.engine[EngSpatial].adaptive && (level[access.gen][EngSpatial] == 0),
-        shift: int'(settings.level0_shift),
-        region_2m: settings.region_2m && access.large_page
-    };
+    m_read = lookup;
     return 1'b1;
-  endfunction
-
-  // Whether an access would allocate after the table as it is now
-  function automatic bit would_allocate(input obs_t access);
-    return find(longint'(line_of(access.addr)) >> RegionOffW) < 0;
   endfunction
 
   function automatic void model_read(input lookup_t lookup);
@@ -257,6 +273,8 @@ module apf_spatial_tb;
     if (!word.valid || (word.tag != lookup.tag)) return;
     t = int'(lookup.line % RegionLines);
     launch.due = cycle + ReadToPush;
+    launch.sampled = 1'b0;
+    launch.pass = 1'b1;
     launch.lookup = lookup;
     launch.burst.trigger = lookup.line;
     launch.burst.fill = lookup.fill;
@@ -326,21 +344,8 @@ module apf_spatial_tb;
       take = '0;
       if (fifo.size() > 0) take[0] = 1'b1;
       if (fifo.size() > 1) begin
-        take[1] = !train || !would_allocate(fifo[0]);
-        if (train && !take[1]) begin
-          // The first allocates, so the second leaves only when its region is in the table after
-          // the first's update.
-          bit found_after;
-          found_after = (longint'(line_of(fifo[1].addr)) >> RegionOffW) ==
-              (longint'(line_of(fifo[0].addr)) >> RegionOffW);
-          if (!found_after && !would_allocate(fifo[1])) begin
-            int victim;
-            victim = choose();
-            found_after = !(m_valid[victim] &&
-                            (m_region[victim] == (longint'(line_of(fifo[1].addr)) >> RegionOffW)));
-          end
-          take[1] = found_after;
-        end
+        take[1] = !train || ((longint'(line_of(fifo[0].addr)) >> RegionOffW) ==
+                             (longint'(line_of(fifo[1].addr)) >> RegionOffW));
       end
       if (intake_pop !== 2'(take)) mismatch($sformatf("pop %b, model %b", intake_pop, take));
       if (take[1] && take[0]) pairs++;
@@ -350,7 +355,7 @@ module apf_spatial_tb;
         if (take[k]) begin
           obs_t access;
           access = fifo.pop_front();
-          if (train && model_apply(access)) m_read_due = 1'b1;
+          if (train) m_pending.push_back('{cycle + LeaveToApply, access, lookup_of(access)});
         end
       end
       if (flush) begin
@@ -358,6 +363,12 @@ module apf_spatial_tb;
         m_buffer.delete();
         m_read_due = 1'b0;
         m_launch.delete();
+        m_pending.delete();
+      end
+      while ((m_pending.size() != 0) && (m_pending[0].due == cycle)) begin
+        pending_t pending;
+        pending = m_pending.pop_front();
+        if (model_apply(pending.access, pending.lookup)) m_read_due = 1'b1;
       end
 
       // Burst FIFO
@@ -395,18 +406,20 @@ module apf_spatial_tb;
         size_before = m_burst.size();
         if (age_out || (fire && (m_burst[0].lines.size() == 0))) void'(m_burst.pop_front());
         if (tick) foreach (m_burst[b]) if (m_burst[b].age < 4095) m_burst[b].age++;
+        foreach (m_launch[j]) begin
+          if (!m_launch[j].sampled && (m_launch[j].due - ReadToPush + ReadToSample == cycle)) begin
+            m_launch[j].sampled = 1'b1;
+            triggers++;
+            if (m_launch[j].lookup.sampled) begin
+              m_launch[j].pass = m_sample == 0;
+              m_sample = (m_sample + 1) & ((1 << m_launch[j].lookup.shift) - 1);
+            end
+          end
+        end
         while ((m_launch.size() != 0) && (m_launch[0].due == cycle)) begin
           launch_t launch;
-          bit pass;
           launch = m_launch.pop_front();
-          pass   = 1'b1;
-          if (flush) continue;
-          if (launch.lookup.sampled) begin
-            pass = m_sample == 0;
-            m_sample = (m_sample + 1) & ((1 << launch.lookup.shift) - 1);
-          end
-          triggers++;
-          if (!pass || !enable) continue;
+          if (!launch.pass || !enable) continue;
           if (size_before >= BurstDepth) begin
             drop = 1'b1;
             burst_drops_model++;
@@ -507,7 +520,8 @@ module apf_spatial_tb;
   task automatic settle();
     int guard;
     guard = 0;
-    while (((fifo.size() != 0) || (m_launch.size() != 0) || (m_burst.size() != 0) || m_read_due)
+    while (((fifo.size() != 0) || (m_pending.size() != 0) || (m_launch.size() != 0)
+            || (m_burst.size() != 0) || m_read_due)
            && (guard < 20000)) begin
       @(negedge clk);
       guard++;
