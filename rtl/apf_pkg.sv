@@ -187,6 +187,13 @@ package apf_pkg;
     level_row_t [NumLevels-1:0]      rows;
   } engine_cfg_t;
 
+  // Static row, or the row of the level, with levels above the top one read as the top one
+  function automatic level_row_t row_of(input engine_cfg_t cfg, input logic [LevelW-1:0] level);
+    if (!cfg.adaptive) return cfg.static_row;
+    if (level >= LevelW'(NumLevels)) return cfg.rows[NumLevels-1];
+    return cfg.rows[level];
+  endfunction
+
   typedef struct packed {
     engine_cfg_t [NumEngines-1:0]     engine;
     logic                             region_2m;

@@ -39,6 +39,7 @@ module apf_stream
   localparam int unsigned AgePairs = Trackers * (Trackers - 1) / 2;
   localparam int unsigned SampleW = (1 << SampleShiftW) - 1;
   localparam logic signed [StrideW-1:0] LineStep = StrideW'(1 << LineOffW);
+  localparam int unsigned SumW = AheadW + 2;  // signed ahead minus a gap of up to 127 lines
 
   // TYPES
   typedef enum logic [1:0] {
@@ -112,24 +113,13 @@ module apf_stream
     return older * Trackers - (older * (older + 1)) / 2 + (younger - older - 1);
   endfunction
 
+  // Lowest set bit as a one-hot vector. The prefix OR is built in log2(Trackers) levels, because a
+  // linear scan over the trackers sits on the stage-2 select path.
   function automatic logic [Trackers-1:0] lowest(input logic [Trackers-1:0] bits);
-    logic [Trackers-1:0] result;
-    logic                found;
-    result = '0;
-    found  = 1'b0;
-    for (int t = 0; t < Trackers; t++) begin
-      result[t] = bits[t] && !found;
-      found = found || bits[t];
-    end
-    return result;
-  endfunction
-
-  function automatic level_row_t row_of(input logic adaptive, input level_row_t static_row,
-                                        input level_row_t [NumLevels-1:0] rows,
-                                        input logic [LevelW-1:0] level);
-    if (!adaptive) return static_row;
-    if (level >= LevelW'(NumLevels)) return rows[NumLevels-1];
-    return rows[level];
+    logic [Trackers-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < Trackers; span = span * 2) below = below | (below << span);
+    return bits & ~below;
   endfunction
 
   function automatic side_t side(input logic [OffsetW-1:0] room, input logic [DistW-1:0] distance,
@@ -191,6 +181,44 @@ module apf_stream
     return result;
   endfunction
 
+  // The same outcome for a tracker compared in stage 1. It is only read when the access lies ahead
+  // of last in the tracker's direction, so the gap is taken in that direction, and every sum starts
+  // from the operands so that no subtract feeds another.
+  function automatic outcome_t outcome_ahead(
+      input logic [OffsetW-1:0] offset, input logic [OffsetW-1:0] last, input dir_e dir,
+      input logic above, input logic below, input logic [AheadW-1:0] ahead,
+      input logic [AheadW-1:0] reach, input logic [DegW-1:0] degree);
+    outcome_t result;
+    logic [OffsetW:0] gap;
+    logic [SumW-1:0] toward;
+    logic [SumW-1:0] away;
+    logic [SumW-1:0] left;  // ahead minus gap
+    logic [AheadW-1:0] left_degree;
+    logic [SumW-1:0] left_reach;
+    logic [SumW-1:0] left_both;
+    logic positive;
+    logic short;
+    logic [AheadW-1:0] extended;
+    gap = (dir == DirDown) ? {1'b0, last} - {1'b0, offset} : {1'b0, offset} - {1'b0, last};
+    toward = SumW'((dir == DirDown) ? offset : last);
+    away = SumW'((dir == DirDown) ? last : offset);
+    left = SumW'(ahead) + toward - away;
+    left_degree = AheadW'(SumW'(ahead) + toward - away + SumW'(degree));
+    left_reach = SumW'(ahead) + toward - away - SumW'(reach);
+    left_both = SumW'(ahead) + toward - away + SumW'(degree) - SumW'(reach);
+    positive = (gap < (OffsetW + 1)'(1 << AheadW)) && !left[SumW-1] && (left != '0);
+
+    result.above = above;
+    result.below = below;
+    result.ahead = positive ? left[AheadW-1:0] : '0;
+    result.open = (positive ? left_reach[SumW-1] : (reach != '0)) && (degree != '0);
+    short = positive ? left_both[SumW-1] : (AheadW'(degree) < reach);
+    extended = positive ? left_degree : AheadW'(degree);
+    result.ahead_final = result.ahead;
+    if (result.open) result.ahead_final = short ? extended : reach;
+    return result;
+  endfunction
+
   // TRACKERS
   logic [Trackers-1:0] valid_q;
   tracker_t [Trackers-1:0] tracker_q;
@@ -216,8 +244,7 @@ module apf_stream
     access_s0.region_2m = settings_i.region_2m && intake_i.large_page;
     access_s0.window = settings_i.stream_window;
     access_s0.confirmations = settings_i.stream_confirmations;
-    access_s0.row = row_of(adaptive, settings_i.engine[EngStream].static_row,
-                           settings_i.engine[EngStream].rows, level);
+    access_s0.row = row_of(settings_i.engine[EngStream], level);
     access_s0.sampled = adaptive && (level == '0);
     access_s0.level0_shift = settings_i.level0_shift;
     access_s0.l2_fill_threshold = settings_i.l2_fill_threshold;
@@ -273,10 +300,12 @@ module apf_stream
       );
       window_s1[t] = relation.in_window;
       span_s1[t] = relation.in_span;
-      outcome_s1[t] = outcome(
+      outcome_s1[t] = outcome_ahead(
+        access_s1_q.line[OffsetW-1:0],
+        tracker_q[t].last,
+        tracker_q[t].dir,
         relation.above,
         relation.below,
-        relation.distance,
         tracker_q[t].ahead,
         (tracker_q[t].dir == DirDown) ? access_s1_q.down.reach : access_s1_q.up.reach,
         access_s1_q.row.degree

@@ -166,14 +166,6 @@ module apf_stride
     return (room > AheadW'(degree)) ? degree : DegW'(room);
   endfunction
 
-  function automatic level_row_t row_of(input logic adaptive, input level_row_t static_row,
-                                        input level_row_t [NumLevels-1:0] rows,
-                                        input logic [LevelW-1:0] level);
-    if (!adaptive) return static_row;
-    if (level >= LevelW'(NumLevels)) return rows[NumLevels-1];
-    return rows[level];
-  endfunction
-
   function automatic logic [WayW-1:0] lowest(input logic [Ways-1:0] bits);
     logic [WayW-1:0] result;
     result = '0;
@@ -389,7 +381,7 @@ module apf_stride
       addr_low[l] = obs_s1_i[l].addr[StrideLastW-1:0];
       region_2m[l] = region_mode_q && obs_s1_i[l].large_page;
       sampled[l] = engine.adaptive && (level == '0);
-      row[l] = row_of(engine.adaptive, engine.static_row, engine.rows, level);
+      row[l] = row_of(engine, level);
     end
   end
 
