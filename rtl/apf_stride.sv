@@ -25,7 +25,10 @@ module apf_stride
     output logic          cand_valid_o,
     output cand_t         cand_o,
     input  logic          cand_ready_i,
-    output burst_events_t events_o
+    output burst_events_t events_o,
+
+    // COVERED ACCESSES
+    output logic [NumLanes-1:0] covered_o
 );
 
   // GEOMETRY
@@ -41,7 +44,6 @@ module apf_stride
   localparam int unsigned Region2mBit = 21;
   localparam logic signed [StrideW-1:0] LineStep = StrideW'(1 << LineOffW);
   localparam int unsigned NumWrites = NumLanes + 1;  // late lane-1 burst, lane 0, lane 1
-  localparam int unsigned NumOutcomes = 4;
 
   // TYPES
   typedef struct packed {
@@ -66,20 +68,37 @@ module apf_stride
     OutMismatch
   } outcome_e;
 
+  // Row of an access with the terms of the burst arithmetic that depend on the row alone
+  typedef struct packed {
+    logic [DistW-1:0]  distance;
+    logic [DegW-1:0]   degree;
+    logic              l2_fill;
+    logic [AheadW:0]   beyond;    // distance + 1
+    logic [AheadW+1:0] limit;     // distance + 1 - degree, signed
+    logic [AheadW-1:0] extra;     // degree - 1, modulo
+    logic [DegW-1:0]   opening;   // count when the run-ahead starts from 0
+    logic              sampled;   // adaptive at level 0
+  } row_t;
+
   typedef struct packed {
     logic [ConfW-1:0]  conf;
     logic [AheadW-1:0] ahead;      // after the burst
+    logic [AheadW-1:0] held;       // before the burst, kept when the sampling skips it
     logic              use_reach;
-    logic [DegW-1:0]   count;      // after level-0 sampling
+    logic              ready;
+    logic [DegW-1:0]   count;      // before level-0 sampling
     logic sample;                  // the burst steps the sampling counter
   } advance_t;
 
   typedef struct packed {
-    outcome_e        outcome;
-    entry_t          entry;      // as written back
-    logic            use_reach;  // first candidate at A + reach, else at A + step
-    logic [DegW-1:0] count;
+    outcome_e                  outcome;
+    entry_t                    entry;      // as written back, before level-0 sampling
+    logic [AheadW-1:0]         held;
+    logic                      use_reach;  // first candidate at A + reach, else at A + step
+    logic                      ready;
+    logic [DegW-1:0]           count;
     logic sample;
+    logic signed [StrideW-1:0] step;
   } plan_t;
 
   // First address of a lane-1 burst
@@ -98,13 +117,28 @@ module apf_stride
     logic [Ways-1:1]             plru;
   } set_read_t;
 
+  // An access as stage 2 needs it, copied from the port lanes one cycle ahead of obs_s1_i
   typedef struct packed {
-    logic                 same_hash;
-    logic                 same_set;
-    logic [PaW-1:0]       addr_diff;  // lane 1 minus lane 0
-    logic [LineStepW-1:0] line_step;
-    logic                 line_up;
-    logic                 line_down;
+    logic [PaW-1:0]       addr;
+    logic [LineStepW-1:0] line_next;  // line above A[23:6], modulo
+    logic [LineStepW-1:0] line_prev;  // line below A[23:6], modulo
+    logic                 region_2m;
+    row_t                 row;
+  } access_t;
+
+  typedef struct packed {
+    logic                      same_hash;
+    logic                      same_set;
+    logic [PaW-1:0]            addr_diff;  // lane 1 minus lane 0
+    logic [LineStepW-1:0]      line_step;
+    logic                      line_up;
+    logic                      line_down;
+    logic                      same_line;
+    logic                      same_low;   // A1[23:0] == A0[23:0]
+    logic                      clear;      // lane 1 left lane 0's region
+    logic [StrideLastW-1:0]    mirror;     // 2 * A0 - A1, the last of a way that lane 1 matches
+                                           // after a lane-0 mismatch on it
+    logic signed [StrideW-1:0] stride;     // the difference as a new stride
   } pair_t;
 
   typedef struct packed {
@@ -123,6 +157,7 @@ module apf_stride
     logic [ConfW-1:0]          conf;
     fill_e                     fill;
     logic                      region_2m;
+    logic                      covered;
   } stage3_t;
 
   // FUNCTIONS
@@ -133,24 +168,75 @@ module apf_stride
     return page != last_page;
   endfunction
 
-  function automatic judge_t judge(input logic [StrideLastW-1:0] delta,
-                                   input logic [LineStepW-1:0] line_step, input logic clear,
-                                   input logic signed [StrideW-1:0] stride);
-    judge_t result;
-    logic [StrideLastW-1:0] wide;
-    logic [LineStepW-1:0] unit;
-    logic short_stride;
+  function automatic logic [StrideLastW-1:0] widen(input logic signed [StrideW-1:0] stride);
+    return {{(StrideLastW - StrideW) {stride[StrideW-1]}}, stride};
+  endfunction
+
+  function automatic logic short_stride(input logic signed [StrideW-1:0] stride);
+    return (stride != '0) && (stride <= LineStep) && (stride >= -LineStep);
+  endfunction
+
+  function automatic logic signed [StrideW-1:0] stride_of(input logic [StrideLastW-1:0] delta);
     logic [StrideLastW-StrideW:0] high;
-    wide = {{(StrideLastW - StrideW) {stride[StrideW-1]}}, stride};
-    unit = stride[StrideW-1] ? '1 : LineStepW'(1);
-    short_stride = (stride != '0) && (stride <= LineStep) && (stride >= -LineStep);
     high = delta[StrideLastW-1:StrideW-1];
-    result.same_line = line_step == '0;
-    result.match = (delta == wide) || (short_stride && (line_step == unit));
-    result.clear = clear;
-    result.stride = ((&high) || !(|high)) ? delta[StrideW-1:0] : '0;
+    return ((&high) || !(|high)) ? delta[StrideW-1:0] : '0;
+  endfunction
+
+  // A - last == stride modulo 2^24, tested without a carry chain: A + ~last + ~stride + 1 is all
+  // ones exactly when the sum bits equal the inverted carry bits.
+  function automatic logic lands_on(input logic [StrideLastW-1:0] addr,
+                                    input logic [StrideLastW-1:0] last,
+                                    input logic signed [StrideW-1:0] stride);
+    logic [StrideLastW-1:0] sum;
+    logic [StrideLastW-1:0] carry;
+    logic [StrideLastW-1:0] wide;
+    wide = ~widen(stride);
+    sum = addr ^ ~last ^ wide;
+    carry = {
+      (addr[StrideLastW-2:0] & ~last[StrideLastW-2:0])
+             | (addr[StrideLastW-2:0] & wide[StrideLastW-2:0])
+             | (~last[StrideLastW-2:0] & wide[StrideLastW-2:0]),
+      1'b1
+    };
+    return sum == ~carry;
+  endfunction
+
+  // The judgements read only some fields of the access, entry and pair they are given.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // An access against one stored entry, with the sub-line rule as equality on the lines next to A
+  function automatic judge_t judge_way(input access_t access, input entry_t entry);
+    judge_t result;
+    logic [LineStepW-1:0] line;
+    logic [LineStepW-1:0] line_last;
+    line = access.addr[StrideLastW-1:LineOffW];
+    line_last = entry.last[StrideLastW-1:LineOffW];
+    result.same_line = line == line_last;
+    result.match = lands_on(access.addr[StrideLastW-1:0], entry.last, entry.stride) ||
+        (short_stride(entry.stride) &&
+         (line_last == (entry.stride[StrideW-1] ? access.line_next : access.line_prev)));
+    result.clear = left_region(
+        access.addr[StrideLastW-1:Region4kBit],
+        entry.last[StrideLastW-1:Region4kBit],
+        access.region_2m
+    );
+    result.stride = stride_of(access.addr[StrideLastW-1:0] - entry.last);
     return result;
   endfunction
+
+  // Lane 1 against the entry that lane 0 has just written with the given stride
+  function automatic judge_t judge_pair(input pair_t pair, input logic signed [StrideW-1:0] stride);
+    judge_t result;
+    logic [LineStepW-1:0] unit;
+    unit = stride[StrideW-1] ? '1 : LineStepW'(1);
+    result.same_line = pair.same_line;
+    result.match = (pair.addr_diff[StrideLastW-1:0] == widen(stride)) ||
+        (short_stride(stride) && (pair.line_step == unit));
+    result.clear = pair.clear;
+    result.stride = pair.stride;
+    return result;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic signed [StrideW-1:0] step_of(input logic signed [StrideW-1:0] stride);
     if ((stride >= LineStep) || (stride <= -LineStep)) return stride;
@@ -166,6 +252,19 @@ module apf_stride
     return (room > AheadW'(degree)) ? degree : DegW'(room);
   endfunction
 
+  function automatic row_t row_terms(input level_row_t row, input logic sampled);
+    row_t result;
+    result.distance = row.distance;
+    result.degree = row.degree;
+    result.l2_fill = row.l2_fill;
+    result.beyond = (AheadW + 1)'(row.distance) + 1'b1;
+    result.limit = (AheadW + 2)'(row.distance) + 1'b1 - (AheadW + 2)'(row.degree);
+    result.extra = AheadW'(row.degree) - 1'b1;
+    result.opening = burst_count('0, row.distance, row.degree);
+    result.sampled = sampled;
+    return result;
+  endfunction
+
   function automatic logic [WayW-1:0] lowest(input logic [Ways-1:0] bits);
     logic [WayW-1:0] result;
     result = '0;
@@ -173,6 +272,13 @@ module apf_stride
       if (bits[w]) result = WayW'(w);
     end
     return result;
+  endfunction
+
+  function automatic logic [Ways-1:0] first_one(input logic [Ways-1:0] bits);
+    logic [Ways-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < Ways; span = span * 2) below = below | (below << span);
+    return bits & ~below;
   endfunction
 
   function automatic logic [WayW-1:0] plru_victim(input logic [Ways-1:1] bits);
@@ -200,37 +306,49 @@ module apf_stride
     return lowest(~valid);
   endfunction
 
-  // The ahead after the burst is formed beside the burst count instead of after it, and the late
-  // skip input only chooses between finished results.
-  function automatic advance_t advance(
-      input logic [ConfW-1:0] conf, input logic [AheadW-1:0] prior, input logic clear,
-      input logic sampled, input logic skip, input logic [ConfW-1:0] threshold,
-      input logic [DistW-1:0] distance, input logic [DegW-1:0] degree);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every comparison is between the prior run-ahead and a term of the row, and every result is the
+  // prior plus a term of the row, so no add feeds another.
+  function automatic advance_t advance(input logic [ConfW-1:0] conf, input logic [AheadW-1:0] prior,
+                                       input logic clear, input logic [ConfW-1:0] threshold,
+                                       input row_t row);
     advance_t result;
-    logic [AheadW-1:0] ahead;
-    logic [AheadW-1:0] room;
-    logic [AheadW-1:0] full;
+    logic restart;
+    logic far;
+    logic roomy;
     logic [DegW-1:0] count;
-    logic ready;
-    ahead = (clear || (prior == '0)) ? '0 : prior - 1'b1;
-    room = distance - ahead;
+    logic [AheadW-1:0] full;
+    logic below;
+    restart = clear || (prior == '0);
+    far = {1'b0, prior} >= row.beyond;
+    roomy = $signed({2'b00, prior}) < $signed(row.limit);
     result.conf = (conf == '1) ? conf : conf + 1'b1;
-    result.use_reach = !clear && (prior != '0);
-    ready = result.conf >= threshold;
-    count = ready ? burst_count(ahead, distance, degree) : '0;
-    if (ahead >= distance) full = ahead;
-    else if (room > AheadW'(degree)) full = ahead + AheadW'(degree);
-    else full = distance;
-    result.sample = sampled && ready && (ahead < distance) && (degree != '0);
-    if (result.sample && skip) begin
-      result.count = '0;
-      result.ahead = ahead;
+    result.use_reach = !restart;
+    result.ready = result.conf >= threshold;
+    result.held = restart ? '0 : prior - 1'b1;
+    if (restart) begin
+      count = row.opening;
+      full  = AheadW'(row.opening);
+      below = row.distance != '0;
+    end else if (far) begin
+      count = '0;
+      full  = prior - 1'b1;
+      below = 1'b0;
+    end else if (roomy) begin
+      count = row.degree;
+      full  = prior + row.extra;
+      below = 1'b1;
     end else begin
-      result.count = count;
-      result.ahead = ready ? full : ahead;
+      count = DegW'(row.beyond - {1'b0, prior});
+      full  = AheadW'(row.distance);
+      below = 1'b1;
     end
+    result.count  = result.ready ? count : '0;
+    result.ahead  = result.ready ? full : result.held;
+    result.sample = row.sampled && result.ready && below && (row.degree != '0);
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic outcome_e outcome_of(input logic hit, input logic same_line,
                                           input logic match);
@@ -246,26 +364,71 @@ module apf_stride
     plan_t result;
     result.outcome = outcome;
     result.entry = prior;
+    result.held = prior.ahead;
     result.use_reach = 1'b0;
+    result.ready = 1'b0;
     result.count = '0;
     result.sample = 1'b0;
+    result.step = step_of(prior.stride);
     case (outcome)
       OutAlloc: begin
         result.entry = '{tag: tag, last: addr, stride: '0, conf: '0, ahead: '0};
+        result.held  = '0;
+        result.step  = LineStep;
       end
       OutMatch: begin
         result.entry.last = addr;
         result.entry.conf = advanced.conf;
         result.entry.ahead = advanced.ahead;
+        result.held = advanced.held;
         result.use_reach = advanced.use_reach;
+        result.ready = advanced.ready;
         result.count = advanced.count;
         result.sample = advanced.sample;
       end
       OutMismatch: begin
         result.entry = '{tag: prior.tag, last: addr, stride: stride, conf: '0, ahead: '0};
+        result.held  = '0;
+        result.step  = step_of(stride);
       end
       default: ;
     endcase
+    return result;
+  endfunction
+
+  function automatic plan_t replan(input entry_t prior, input judge_t judged,
+                                   input logic [TagW-1:0] tag, input logic [StrideLastW-1:0] addr,
+                                   input logic [ConfW-1:0] threshold, input row_t row);
+    return plan(
+        outcome_of(
+            1'b1, judged.same_line, judged.match
+        ),
+        prior,
+        judged.stride,
+        tag,
+        addr,
+        advance(
+            prior.conf, prior.ahead, judged.clear, threshold, row)
+    );
+  endfunction
+
+  // Level-0 sampling drops a burst that the counter skips and keeps the run-ahead it had before.
+  function automatic plan_t sampled_plan(input plan_t planned, input logic skip);
+    plan_t result;
+    result = planned;
+    if (planned.sample && skip) begin
+      result.count = '0;
+      result.entry.ahead = planned.held;
+    end
+    return result;
+  endfunction
+
+  function automatic plan_t pick(input logic [Ways-1:0] onehot, input plan_t [Ways-1:0] options);
+    plan_t result;
+    result = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (onehot[w]) result = result | options[w];
+    end
     return result;
   endfunction
 
@@ -315,58 +478,83 @@ module apf_stride
     end
   end
 
+  // The address, region and row of an access are taken from the port lanes, which carry the same
+  // access one cycle before obs_s1_i. The level is read one cycle early as well. That is safe
+  // because new levels are written at least three cycles before the first access stamped with
+  // their generation reaches this stage.
+  access_t [NumLanes-1:0] access_s1;
+  access_t [NumLanes-1:0] access_q;
+
+  always_comb begin : p_access
+    for (int l = 0; l < NumLanes; l++) begin
+      logic [LevelW-1:0] level;
+      logic [LineStepW-1:0] line;
+      level = level_i[lanes_s0_i[l].gen][EngStride];
+      line = lanes_s0_i[l].addr[StrideLastW-1:LineOffW];
+      access_s1[l].addr = lanes_s0_i[l].addr;
+      access_s1[l].line_next = line + 1'b1;
+      access_s1[l].line_prev = line - 1'b1;
+      access_s1[l].region_2m = settings_i.region_2m && lanes_s0_i[l].large_page;
+      access_s1[l].row = row_terms(
+        row_of(
+          settings_i.engine[EngStride], level
+        ),
+        settings_i.engine[EngStride].adaptive && (level == '0)
+      );
+    end
+  end
+
   always_comb begin : p_pair
     logic [LineW-1:0] line_diff;
+    logic [StrideLastW-1:0] low0;
+    logic [StrideLastW-1:0] low1;
+    low0 = lanes_s0_i[0].addr[StrideLastW-1:0];
+    low1 = lanes_s0_i[1].addr[StrideLastW-1:0];
     line_diff = line_of(lanes_s0_i[1].addr) - line_of(lanes_s0_i[0].addr);
     pair_s1.same_hash = hash_s1[0] == hash_s1[1];
     pair_s1.same_set = read_s1[0].set == read_s1[1].set;
     pair_s1.addr_diff = lanes_s0_i[1].addr - lanes_s0_i[0].addr;
-    pair_s1.line_step = lanes_s0_i[1].addr[StrideLastW-1:LineOffW]
-                        - lanes_s0_i[0].addr[StrideLastW-1:LineOffW];
+    pair_s1.line_step = low1[StrideLastW-1:LineOffW] - low0[StrideLastW-1:LineOffW];
     pair_s1.line_up = line_diff == LineW'(1);
     pair_s1.line_down = line_diff == '1;
+    pair_s1.same_line = low1[StrideLastW-1:LineOffW] == low0[StrideLastW-1:LineOffW];
+    pair_s1.same_low = low1 == low0;
+    pair_s1.clear = left_region(low1[StrideLastW-1:Region4kBit], low0[StrideLastW-1:Region4kBit],
+                                access_s1[1].region_2m);
+    pair_s1.mirror = (low0 << 1) - low1;
+    pair_s1.stride = stride_of(low1 - low0);
   end
 
   always_ff @(posedge clk_i) begin : p_stage1
-    read_q <= read_s1;
-    pair_q <= pair_s1;
+    read_q   <= read_s1;
+    pair_q   <= pair_s1;
+    access_q <= access_s1;
   end
 
   // STAGE 2: SETTINGS PER ACCESS
   // Settings are taken one cycle early, so that an access uses the values in force in the cycle
   // after it was presented, the same cycle in which the front end applies the enable.
-  engine_cfg_t engine_q;
-  logic region_mode_q;
+  logic enable_q;
   logic [ConfW-1:0] threshold_q;
   logic [ConfW-1:0] l2_fill_threshold_q;
   logic [SampleShiftW-1:0] level0_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_settings_q
     if (!rst_ni) begin
-      engine_q <= '0;
-      region_mode_q <= 1'b0;
+      enable_q <= 1'b0;
       threshold_q <= '0;
       l2_fill_threshold_q <= '0;
       level0_shift_q <= '0;
     end else begin
-      engine_q <= settings_i.engine[EngStride];
-      region_mode_q <= settings_i.region_2m;
+      enable_q <= settings_i.engine[EngStride].enable;
       threshold_q <= settings_i.stride_conf_threshold;
       l2_fill_threshold_q <= settings_i.l2_fill_threshold;
       level0_shift_q <= settings_i.level0_shift;
     end
   end
 
-  engine_cfg_t engine;
-  logic enable;
   logic [ConfW-1:0] threshold;
   logic [NumLanes-1:0][StrideLastW-1:0] addr_low;
-  logic [NumLanes-1:0] region_2m;
-  logic [NumLanes-1:0] sampled;
-  level_row_t [NumLanes-1:0] row;
-
-  assign engine = engine_q;
-  assign enable = engine.enable;
 
   // A disable empties the burst FIFO at once, not with the access pipeline
   logic fifo_enable;
@@ -375,58 +563,51 @@ module apf_stride
 
   always_comb begin : p_settings
     for (int l = 0; l < NumLanes; l++) begin
-      logic [LevelW-1:0] level;
-      level = level_i[obs_s1_i[l].gen][EngStride];
-      taken[l] = obs_s1_i[l].valid && enable;
-      addr_low[l] = obs_s1_i[l].addr[StrideLastW-1:0];
-      region_2m[l] = region_mode_q && obs_s1_i[l].large_page;
-      sampled[l] = engine.adaptive && (level == '0);
-      row[l] = row_of(engine, level);
+      taken[l] = obs_s1_i[l].valid && enable_q;
+      addr_low[l] = access_q[l].addr[StrideLastW-1:0];
     end
   end
 
-  // STAGE 2: TAG COMPARE AND DELTAS
-  // Every way is judged in parallel with the tag compare, so only a way select follows it.
+  // STAGE 2: TAG COMPARE AND JUDGEMENT
+  // Every way is judged and planned in parallel with the tag compare, and lane 1 is planned for
+  // every way that lane 0 may hit, so the tag compare only drives the final selects.
   logic   [NumLanes-1:0][Ways-1:0] tag_hit;
   judge_t [NumLanes-1:0][Ways-1:0] way_judge;
   judge_t [    Ways-1:0]           lane1_judge;  // lane 1 after a lane-0 mismatch on way w
-  logic                            clear_pair;
 
   always_comb begin : p_compare
     for (int l = 0; l < NumLanes; l++) begin
       for (int w = 0; w < Ways; w++) begin
-        logic [StrideLastW-1:0] last;
-        last = read_q[l].entry[w].last;
-        tag_hit[l][w] = read_q[l].valid[w] && (read_q[l].entry[w].tag == read_q[l].tag);
-        way_judge[l][w] = judge(
-          addr_low[l] - last,
-          addr_low[l][StrideLastW-1:LineOffW] - last[StrideLastW-1:LineOffW],
-          left_region(
-            addr_low[l][StrideLastW-1:Region4kBit], last[StrideLastW-1:Region4kBit], region_2m[l]
-          ),
-          read_q[l].entry[w].stride
-        );
+        tag_hit[l][w]   = read_q[l].valid[w] && (read_q[l].entry[w].tag == read_q[l].tag);
+        way_judge[l][w] = judge_way(access_q[l], read_q[l].entry[w]);
       end
     end
 
-    // A lane-0 mismatch hands lane 1 a stride that is itself a subtract, so lane 1 is judged
-    // against every way before the way select.
-    clear_pair = left_region(addr_low[1][StrideLastW-1:Region4kBit],
-                             addr_low[0][StrideLastW-1:Region4kBit], region_2m[1]);
+    // A lane-0 mismatch hands lane 1 the difference A0 - last as its stride. Lane 1 matches it
+    // when last is the mirror of A1 around A0, which needs no subtract after the read.
     for (int w = 0; w < Ways; w++) begin
-      lane1_judge[w] = judge(pair_q.addr_diff[StrideLastW-1:0], pair_q.line_step, clear_pair,
-                             way_judge[0][w].stride);
+      logic signed [StrideW-1:0] stride;
+      stride = way_judge[0][w].stride;
+      lane1_judge[w] = judge_pair(pair_q, stride);
+      if (stride != '0) begin
+        lane1_judge[w].match = (read_q[0].entry[w].last == pair_q.mirror) || (
+            short_stride(stride) && (pair_q.line_step == (stride[StrideW-1] ? '1 : LineStepW'(1))));
+      end
     end
   end
 
   // STAGE 2: LANES
   logic [SampleW-1:0] sample_q;
   logic [SampleW-1:0] sample_mask;
-  logic [SampleW-1:0] sample_lane0;
+  logic [SampleW-1:0] sample_one;
+  logic [SampleW-1:0] sample_two;
   logic [SampleW-1:0] sample_next;
   logic [NumLanes-1:0][WayW-1:0] hit_way;
+  logic [NumLanes-1:0][Ways-1:0] hit_onehot;
   plan_t [NumLanes-1:0] planned;
-  plan_t [NumOutcomes-1:0] option1;
+  plan_t [Ways-1:0] option0;
+  plan_t [Ways-1:0] option1_own;
+  plan_t [Ways-1:0] option1_after;  // lane 1 on the entry that lane 0 hit in way w
   logic [NumLanes-1:0][DegW-1:0] count;
   logic same_entry;
   logic same_set;
@@ -434,6 +615,8 @@ module apf_stride
   first_e first_lane1;
 
   assign sample_mask = ~({SampleW{1'b1}} << level0_shift_q);
+  assign sample_one  = (sample_q + 1'b1) & sample_mask;
+  assign sample_two  = (sample_q + SampleW'(2)) & sample_mask;
 
   always_comb begin : p_lanes
     logic hit0;
@@ -441,45 +624,72 @@ module apf_stride
     logic [Ways-1:0] valid1;
     logic [Ways-1:0] hit_vec1;
     logic [Ways-1:1] plru1;
-    entry_t prior0;
-    judge_t judged0;
-    advance_t advanced0;
+    plan_t plan0;
+    plan_t plan1;
+    plan_t alloc1;
+    logic skip0;
     logic skip1;
+    logic [Ways-1:0] exact_way;
     entry_t prior1;
-    judge_t judged1;
-    logic signed [StrideW-1:0] step_lane0;
 
-    // Lane 0
+    skip0 = sample_q != '0;
+
+    // Lane 0, one plan per way
+    for (int w = 0; w < Ways; w++) begin
+      entry_t prior0;
+      judge_t judged0;
+      // Lane 1 reads only the outcome and the entry of lane 0's plan.
+      /* verilator lint_off UNUSEDSIGNAL */
+      plan_t lane0;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic signed [StrideW-1:0] step0;
+      prior0 = read_q[0].entry[w];
+      judged0 = way_judge[0][w];
+      option0[w] = replan(prior0, judged0, read_q[0].tag, addr_low[0], threshold, access_q[0].row);
+      lane0 = sampled_plan(option0[w], skip0);
+
+      // Lane 1 behind lane 0 on the same entry
+      case (lane0.outcome)
+        OutMatch: begin
+          prior1 = lane0.entry;
+          option1_after[w] = replan(
+            prior1,
+            judge_pair(
+              pair_q, prior1.stride
+            ),
+            read_q[1].tag,
+            addr_low[1],
+            threshold,
+            access_q[1].row
+          );
+        end
+        OutMismatch: begin
+          prior1 = lane0.entry;
+          option1_after[w] = replan(prior1, lane1_judge[w], read_q[1].tag, addr_low[1], threshold,
+                                    access_q[1].row);
+        end
+        default: option1_after[w] = '0;  // OutSame takes lane 1's own plan
+      endcase
+
+      // Lane 1 is one step on from lane 0 exactly
+      step0 = step_of(prior0.stride);
+      if ((step0 == LineStep) || (step0 == -LineStep)) begin
+        exact_way[w] = step0[StrideW-1] ? pair_q.line_down : pair_q.line_up;
+      end else begin
+        exact_way[w] = pair_q.addr_diff == PaW'(step0);
+      end
+    end
+
     hit0 = |tag_hit[0];
+    hit_onehot[0] = first_one(tag_hit[0]);
     hit_way[0] = lowest(tag_hit[0]);
     write_set[0] = read_q[0].set;
     write_way[0] = hit0 ? hit_way[0] : alloc_way(read_q[0].valid, read_q[0].plru);
-    prior0 = read_q[0].entry[hit_way[0]];
-    judged0 = way_judge[0][hit_way[0]];
-    advanced0 = advance(
-      prior0.conf,
-      prior0.ahead,
-      judged0.clear,
-      taken[0] && sampled[0],
-      sample_q != '0,
-      threshold,
-      row[0].distance,
-      row[0].degree
-    );
-    planned[0] = plan(
-      outcome_of(
-        hit0, judged0.same_line, judged0.match
-      ),
-      prior0,
-      judged0.stride,
-      read_q[0].tag,
-      addr_low[0],
-      advanced0
-    );
-
+    plan0 = hit0 ? pick(hit_onehot[0], option0) :
+        plan(OutAlloc, '0, '0, read_q[0].tag, addr_low[0], '0);
+    planned[0] = sampled_plan(plan0, skip0);
     count[0] = planned[0].count;
-    sample_lane0 = planned[0].sample ? ((sample_q + 1'b1) & sample_mask) : sample_q;
-    skip1 = sample_lane0 != '0;
+    skip1 = (taken[0] && plan0.sample) ? (sample_one != '0) : skip0;
     write_entry[0] = planned[0].entry;
     write_plru[0] = plru_touch(read_q[0].plru, write_way[0]);
 
@@ -495,51 +705,42 @@ module apf_stride
       plru1 = write_plru[0];
     end
     hit1 = |hit_vec1;
+    hit_onehot[1] = first_one(hit_vec1);
     hit_way[1] = lowest(hit_vec1);
     write_set[1] = read_q[1].set;
     write_way[1] = hit1 ? hit_way[1] : alloc_way(valid1, plru1);
     write_plru[1] = plru_touch(plru1, write_way[1]);
 
-    // Lane 1 is planned for every outcome of lane 0 at once, and the late outcome picks one. On
-    // lane 0's entry it starts from the entry as lane 0 would write it and uses the address
-    // differences from stage 1. The own read stands in for OutSame, which leaves the entry as read.
-    for (int o = 0; o < NumOutcomes; o++) begin
-      logic hit;
-      if (outcome_e'(o) == OutSame) begin
-        hit = hit1;
-        prior1 = read_q[1].entry[hit_way[1]];
-        judged1 = way_judge[1][hit_way[1]];
-      end else begin
-        hit = 1'b1;
-        prior1 = plan(outcome_e'(o), prior0, judged0.stride, read_q[0].tag, addr_low[0],
-                      advanced0).entry;
-        judged1 =
-            judge(pair_q.addr_diff[StrideLastW-1:0], pair_q.line_step, clear_pair, prior1.stride);
-        if (outcome_e'(o) == OutMismatch) judged1 = lane1_judge[hit_way[0]];
-      end
-      option1[o] = plan(
-        outcome_of(
-          hit, judged1.same_line, judged1.match
-        ),
-        prior1,
-        judged1.stride,
-        read_q[1].tag,
-        addr_low[1],
-        advance(
-          prior1.conf,
-          prior1.ahead,
-          judged1.clear,
-          taken[1] && sampled[1],
-          skip1,
-          threshold,
-          row[1].distance,
-          row[1].degree)
-      );
+    // Lane 1 on its own read, which also stands for the case where lane 0 left the entry as read
+    for (int w = 0; w < Ways; w++) begin
+      option1_own[w] = replan(read_q[1].entry[w], way_judge[1][w], read_q[1].tag, addr_low[1],
+                              threshold, access_q[1].row);
     end
-    planned[1] = same_entry ? option1[planned[0].outcome] : option1[OutSame];
 
-    count[1] = planned[1].count;
-    sample_next = planned[1].sample ? ((sample_lane0 + 1'b1) & sample_mask) : sample_lane0;
+    // Lane 1 on the entry that lane 0 allocated
+    prior1 = '{tag: read_q[0].tag, last: addr_low[0], stride: '0, conf: '0, ahead: '0};
+    alloc1 = replan(prior1, judge_pair(pair_q, '0), read_q[1].tag, addr_low[1], threshold,
+                    access_q[1].row);
+
+    if (!hit1) begin
+      plan1 = plan(OutAlloc, '0, '0, read_q[1].tag, addr_low[1], '0);
+    end else if (!same_entry || (plan0.outcome == OutSame)) begin
+      plan1 = pick(hit_onehot[1], option1_own);
+    end else if (!hit0) begin
+      plan1 = alloc1;
+    end else begin
+      plan1 = pick(hit_onehot[0], option1_after);
+    end
+    planned[1] = sampled_plan(plan1, skip1);
+
+    count[1]   = planned[1].count;
+    case ({
+      taken[0] && plan0.sample, taken[1] && plan1.sample
+    })
+      2'b00:   sample_next = sample_q;
+      2'b11:   sample_next = sample_two;
+      default: sample_next = sample_one;
+    endcase
     write_entry[1] = planned[1].entry;
 
     // A lane-1 burst that continues lane 0's entry needs lane 0's reach, which is a product of
@@ -547,12 +748,7 @@ module apf_stride
     // is lane 0's first address. Otherwise lane 0's burst is ahead of it in the FIFO and its
     // first address is added one cycle later. Lane 1 can only use the reach after a lane-0 match,
     // which keeps the stride as read, so the step is taken from the read entry.
-    step_lane0 = step_of(prior0.stride);
-    if ((step_lane0 == LineStep) || (step_lane0 == -LineStep)) begin
-      exact = step_lane0[StrideW-1] ? pair_q.line_down : pair_q.line_up;
-    end else begin
-      exact = pair_q.addr_diff == PaW'(step_lane0);
-    end
+    exact = |(exact_way & hit_onehot[0]);
     first_lane1 = FirstOwn;
     if (same_entry && (planned[0].outcome != OutSame) && planned[1].use_reach) begin
       first_lane1 = ((count[0] == '0) && exact) ? FirstLane0 : FirstLate;
@@ -595,8 +791,8 @@ module apf_stride
       s3_d[l].first = (l == 1) ? first_lane1 : FirstOwn;
       s3_d[l].set = write_set[l];
       s3_d[l].way = write_way[l];
-      s3_d[l].addr = obs_s1_i[l].addr;
-      s3_d[l].step = step_of(write_entry[l].stride);
+      s3_d[l].addr = access_q[l].addr;
+      s3_d[l].step = planned[l].step;
       s3_d[l].ahead = write_entry[l].ahead;
       s3_d[l].count = count[l];
       s3_d[l].use_reach = planned[l].use_reach;
@@ -606,9 +802,10 @@ module apf_stride
                              && (s3_q[k].way == write_way[l]);
       end
       s3_d[l].conf = write_entry[l].conf;
-      s3_d[l].fill = (row[l].l2_fill && (write_entry[l].conf >= l2_fill_threshold_q))
+      s3_d[l].fill = (access_q[l].row.l2_fill && (write_entry[l].conf >= l2_fill_threshold_q))
                      ? FillL2 : FillLlc;
-      s3_d[l].region_2m = region_2m[l];
+      s3_d[l].region_2m = access_q[l].region_2m;
+      s3_d[l].covered = taken[l] && (planned[l].outcome == OutMatch) && planned[l].ready;
     end
   end
 
@@ -618,6 +815,11 @@ module apf_stride
     end else begin
       s3_q <= s3_d;
     end
+  end
+
+  // STAGE 3: COVERED MARK
+  always_comb begin : p_covered
+    for (int l = 0; l < NumLanes; l++) covered_o[l] = s3_q[l].covered;
   end
 
   // STAGE 3: FIRST TARGET ADD
@@ -737,8 +939,45 @@ module apf_stride
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_q[1].push && (s3_q[1].first == FirstLane0) |-> s3_q[0].use_reach);
 
+  // The copies taken from the port lanes must agree with obs_s1_i, and the levels must not have
+  // moved between the two stages.
+  engine_cfg_t check_engine_q;
+  logic check_region_q;
+
+  always_ff @(posedge clk_i) begin : p_check
+    check_engine_q <= settings_i.engine[EngStride];
+    check_region_q <= settings_i.region_2m;
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_copy_checks
+    logic [LevelW-1:0] level;
+    assign level = level_i[obs_s1_i[l].gen][EngStride];
+
+    a_access_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) taken[l] |->
+                     (access_q[l].addr == obs_s1_i[l].addr)
+                     && (access_q[l].region_2m == (check_region_q && obs_s1_i[l].large_page)));
+
+    a_row_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) taken[l] |->
+                     access_q[l].row == row_terms(
+        row_of(check_engine_q, level), check_engine_q.adaptive && (level == '0)
+    ));
+
+    a_covered_conf :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     covered_o[l] |-> s3_q[l].taken && (s3_q[l].conf >= $past(
+        threshold_q
+    )));
+
+    a_push_covered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s3_q[l].push |-> covered_o[l]);
+  end
+
   a_events_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({cand_valid_o, events_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {cand_valid_o, events_o, covered_o}
+  ));
 `endif
 
 endmodule

@@ -89,6 +89,11 @@ module apf_top
   logic [NumEngines-1:0] cand_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Covered accesses, for the front end's intake
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumLanes-1:0] stride_covered;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   apf_stride #(
       .Cfg(Cfg)
   ) u_stride (
@@ -103,7 +108,8 @@ module apf_top
       .cand_valid_o(cand_valid[EngStride]),
       .cand_o      (cand[EngStride]),
       .cand_ready_i(cand_ready[EngStride]),
-      .events_o    (burst_events[EngStride])
+      .events_o    (burst_events[EngStride]),
+      .covered_o   (stride_covered)
   );
 
   // STREAM ENGINE
