@@ -31,6 +31,7 @@ module apf_stride_tb;
   cand_t cand;
   logic cand_ready;
   burst_events_t events;
+  logic [NumLanes-1:0] covered;
 
   apf_stride #(
       .Cfg(DefaultCfg)
@@ -46,7 +47,8 @@ module apf_stride_tb;
       .cand_valid_o(cand_valid),
       .cand_o      (cand),
       .cand_ready_i(cand_ready),
-      .events_o    (events)
+      .events_o    (events),
+      .covered_o   (covered)
   );
 
   initial clk = 1'b0;
@@ -58,6 +60,7 @@ module apf_stride_tb;
   int cycle;
   seen_t seen[$];
   int drops;
+  int marks[$];  // cycle * NumLanes + lane of every covered mark
   int age_outs;
   logic [LineW-1:0] recent[$];  // recent-line filter of the front end
   bit filter_off;
@@ -70,6 +73,9 @@ module apf_stride_tb;
       if (cand_valid && cand_ready) seen.push_back('{cand.line, cand.conf, cand.fill, cycle});
       drops += int'(events.burst_drop);
       age_outs += int'(events.burst_age_out);
+      for (int l = 0; l < NumLanes; l++) begin
+        if (covered[l]) marks.push_back(cycle * NumLanes + l);
+      end
     end
     cycle <= cycle + 1;
   end
@@ -173,6 +179,7 @@ module apf_stride_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     seen.delete();
+    marks.delete();
     drops = 0;
     age_outs = 0;
   endtask
@@ -210,6 +217,25 @@ module apf_stride_tb;
       $display("  access in cycle %0d, candidate in cycle %0d", when, seen[first].cycle);
     end
     check(name, ok);
+  endtask
+
+  // Compares the covered marks seen since the last call with the accesses that should have set
+  // them, given by their port cycle and lane. A mark is due two cycles after the port cycle.
+  task automatic expect_marks(input string name, input int due[$]);
+    bit ok;
+    idle(4);
+    ok = marks.size() == due.size();
+    foreach (due[i]) begin
+      if (ok && (marks[i] != (due[i] / NumLanes + 2) * NumLanes + due[i] % NumLanes)) ok = 1'b0;
+    end
+    if (!ok) begin
+      foreach (due[i])
+      $display("  expected access %0d lane %0d", due[i] / NumLanes, due[i] % NumLanes);
+      foreach (marks[i])
+      $display("  mark in cycle %0d lane %0d", marks[i] / NumLanes, marks[i] % NumLanes);
+    end
+    check(name, ok);
+    marks.delete();
   endtask
 
   task automatic expect_confs(input string name, input int confs[$]);
@@ -499,6 +525,45 @@ module apf_stride_tb;
     cand_ready = 1'b1;
     expect_lines("nothing after a flush", line_of(base), '{});
     check("flush counts nothing", drops == 0 && age_outs == 0);
+
+    // Covered marks follow the trigger condition, whatever the burst.
+    start("covered marks");
+    begin
+      int when0;
+      int when1;
+      int when2;
+      int when3;
+      int when4;
+      pc   = 64'h7000;
+      base = 52'h30_0000;
+      drive(at(pc, base), none(), when0);
+      drive(at(pc, base + 256), none(), when1);
+      drive(at(pc, base + 512), none(), when2);
+      drive(at(pc, base + 768), at(pc, base + 1024), when3);
+      drive(at(pc, base + 1024), at(pc, base + 1100), when4);
+      expect_marks("marks on matches only",
+                   '{when2 * NumLanes, when3 * NumLanes, when3 * NumLanes + 1});
+
+      start("covered marks without a burst");
+      settings.engine[EngStride].static_row.degree = '0;
+      drive(at(pc, base), none(), when0);
+      drive(at(pc, base + 256), none(), when1);
+      drive(at(pc, base + 512), none(), when2);
+      drive(at(pc, base + 768), none(), when3);
+      expect_marks("marks at degree 0", '{when2 * NumLanes, when3 * NumLanes});
+      check("no candidates at degree 0", seen.size() == 0);
+
+      start("covered marks under the threshold");
+      settings.stride_conf_threshold = 3;
+      for (int n = 0; n < 6; n++) drive(none(), at(pc, base + 256 * n), when0);
+      expect_marks("mark from the fifth access",
+                   '{(when0 - 1) * NumLanes + 1, when0 * NumLanes + 1});
+
+      start("no marks while disabled");
+      settings.engine[EngStride].enable = 1'b0;
+      for (int n = 0; n < 6; n++) one(at(pc, base + 256 * n));
+      expect_marks("no marks", '{});
+    end
 
     $display("apf_stride_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "apf_stride_tb: failures");
