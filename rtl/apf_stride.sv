@@ -630,7 +630,8 @@ module apf_stride
     logic skip0;
     logic skip1;
     logic [Ways-1:0] exact_way;
-    entry_t prior1;
+    entry_t allocated;
+    logic [NumLanes-1:0] sample_steps;
 
     skip0 = sample_q != '0;
 
@@ -642,34 +643,18 @@ module apf_stride
       /* verilator lint_off UNUSEDSIGNAL */
       plan_t lane0;
       /* verilator lint_on UNUSEDSIGNAL */
+      judge_t judged1;
       logic signed [StrideW-1:0] step0;
       prior0 = read_q[0].entry[w];
       judged0 = way_judge[0][w];
       option0[w] = replan(prior0, judged0, read_q[0].tag, addr_low[0], threshold, access_q[0].row);
       lane0 = sampled_plan(option0[w], skip0);
 
-      // Lane 1 behind lane 0 on the same entry
-      case (lane0.outcome)
-        OutMatch: begin
-          prior1 = lane0.entry;
-          option1_after[w] = replan(
-            prior1,
-            judge_pair(
-              pair_q, prior1.stride
-            ),
-            read_q[1].tag,
-            addr_low[1],
-            threshold,
-            access_q[1].row
-          );
-        end
-        OutMismatch: begin
-          prior1 = lane0.entry;
-          option1_after[w] = replan(prior1, lane1_judge[w], read_q[1].tag, addr_low[1], threshold,
-                                    access_q[1].row);
-        end
-        default: option1_after[w] = '0;  // OutSame takes lane 1's own plan
-      endcase
+      // Lane 1 behind lane 0 on the same entry, read only after a lane-0 match or mismatch
+      judged1 = (lane0.outcome == OutMatch) ? judge_pair(pair_q, lane0.entry.stride) :
+          lane1_judge[w];
+      option1_after[w] =
+          replan(lane0.entry, judged1, read_q[1].tag, addr_low[1], threshold, access_q[1].row);
 
       // Lane 1 is one step on from lane 0 exactly
       step0 = step_of(prior0.stride);
@@ -718,8 +703,8 @@ module apf_stride
     end
 
     // Lane 1 on the entry that lane 0 allocated
-    prior1 = '{tag: read_q[0].tag, last: addr_low[0], stride: '0, conf: '0, ahead: '0};
-    alloc1 = replan(prior1, judge_pair(pair_q, '0), read_q[1].tag, addr_low[1], threshold,
+    allocated = '{tag: read_q[0].tag, last: addr_low[0], stride: '0, conf: '0, ahead: '0};
+    alloc1 = replan(allocated, judge_pair(pair_q, '0), read_q[1].tag, addr_low[1], threshold,
                     access_q[1].row);
 
     if (!hit1) begin
@@ -733,10 +718,9 @@ module apf_stride
     end
     planned[1] = sampled_plan(plan1, skip1);
 
-    count[1]   = planned[1].count;
-    case ({
-      taken[0] && plan0.sample, taken[1] && plan1.sample
-    })
+    count[1] = planned[1].count;
+    sample_steps = {taken[0] && plan0.sample, taken[1] && plan1.sample};
+    case (sample_steps)
       2'b00:   sample_next = sample_q;
       2'b11:   sample_next = sample_two;
       default: sample_next = sample_one;
