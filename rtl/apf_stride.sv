@@ -134,10 +134,8 @@ module apf_stride
     logic                      line_up;
     logic                      line_down;
     logic                      same_line;
-    logic                      same_low;   // A1[23:0] == A0[23:0]
     logic                      clear;      // lane 1 left lane 0's region
-    logic [StrideLastW-1:0]    mirror;     // 2 * A0 - A1, the last of a way that lane 1 matches
-                                           // after a lane-0 mismatch on it
+    logic [StrideLastW-1:0]    mirror;     // 2 * A0 - A1
     logic signed [StrideW-1:0] stride;     // the difference as a new stride
   } pair_t;
 
@@ -518,7 +516,6 @@ module apf_stride
     pair_s1.line_up = line_diff == LineW'(1);
     pair_s1.line_down = line_diff == '1;
     pair_s1.same_line = low1[StrideLastW-1:LineOffW] == low0[StrideLastW-1:LineOffW];
-    pair_s1.same_low = low1 == low0;
     pair_s1.clear = left_region(low1[StrideLastW-1:Region4kBit], low0[StrideLastW-1:Region4kBit],
                                 access_s1[1].region_2m);
     pair_s1.mirror = (low0 << 1) - low1;
