@@ -105,14 +105,6 @@ module apf_corr
     return result;
   endfunction
 
-  // Local copy of the package's row select, to go once the package carries it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic level_row_t row_of(input engine_cfg_t cfg, input logic [LevelW-1:0] level);
-    if (!cfg.adaptive) return cfg.static_row;
-    if (level >= LevelW'(NumLevels)) return cfg.rows[NumLevels-1];
-    return cfg.rows[level];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // TABLE SWEEP
   // A flush restarts the sweep at entry 0 in the flush cycle and ends every access in the pipeline,

@@ -106,14 +106,6 @@ module apf_spatial
     return result;
   endfunction
 
-  // Local copy of the package's row select
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic level_row_t row_of(input engine_cfg_t cfg, input logic [LevelW-1:0] level);
-    if (!cfg.adaptive) return cfg.static_row;
-    if (level >= LevelW'(NumLevels)) return cfg.rows[NumLevels-1];
-    return cfg.rows[level];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [IndexW-1:0] index_of(input logic [5:0] hash,
                                                  input logic [RegionOffW-1:0] offset);

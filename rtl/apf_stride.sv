@@ -43,6 +43,7 @@ module apf_stride
   localparam int unsigned Region4kBit = 12;
   localparam int unsigned Region2mBit = 21;
   localparam logic signed [StrideW-1:0] LineStep = StrideW'(1 << LineOffW);
+  localparam logic signed [StrideW-1:0] PageStep = StrideW'(1 << Region4kBit);
   localparam int unsigned NumWrites = NumLanes + 1;  // late lane-1 burst, lane 0, lane 1
 
   // TYPES
@@ -235,6 +236,10 @@ module apf_stride
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic inside_page(input logic signed [StrideW-1:0] step);
+    return (step < PageStep) && (step > -PageStep);
+  endfunction
 
   function automatic logic signed [StrideW-1:0] step_of(input logic signed [StrideW-1:0] stride);
     if ((stride >= LineStep) || (stride <= -LineStep)) return stride;
@@ -799,8 +804,11 @@ module apf_stride
   end
 
   // STAGE 3: COVERED MARK
+  // A stride of a region or more never issues, so the other engines keep its accesses
   always_comb begin : p_covered
-    for (int l = 0; l < NumLanes; l++) covered_o[l] = s3_q[l].covered;
+    for (int l = 0; l < NumLanes; l++) begin
+      covered_o[l] = s3_q[l].covered && (s3_q[l].region_2m || inside_page(s3_q[l].step));
+    end
   end
 
   // STAGE 3: FIRST TARGET ADD

@@ -83,9 +83,6 @@ module apf_top
       .events_o      (train_events)
   );
 
-  // The stride engine's covered mark joins with its pipeline timing.
-  assign covered = '0;
-
   assign intake_pop[EngStride] = '0;
   assign intake_pop[EngStream] = {1'b0, stream_ready && intake_valid[EngStream][0]};
 
@@ -94,11 +91,6 @@ module apf_top
   cand_t [NumEngines-1:0] cand;
   /* verilator lint_off UNUSEDSIGNAL */  // absent engines take no candidates
   logic  [NumEngines-1:0] cand_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Covered accesses, for the front end's intake
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumLanes-1:0] stride_covered;
   /* verilator lint_on UNUSEDSIGNAL */
 
   apf_stride #(
@@ -116,7 +108,7 @@ module apf_top
       .cand_o      (cand[EngStride]),
       .cand_ready_i(cand_ready[EngStride]),
       .events_o    (burst_events[EngStride]),
-      .covered_o   (stride_covered)
+      .covered_o   (covered)
   );
 
   // STREAM ENGINE
