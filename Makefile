@@ -21,7 +21,9 @@ elab:
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
 
 # TESTS
-test: model-test unit sim-run
+# The top-level tests run last so that the summary line of run_tests.py ends the output.
+test: model-test unit sim-build
+	$(RUN_TESTS)
 
 model-test:
 	@mkdir -p $(BUILD)/model
@@ -34,12 +36,16 @@ model-test:
 
 unit: $(UNIT_TESTS:%=unit-%)
 
-unit-%:
+.PRECIOUS: $(BUILD)/unit/%/sim
+unit-%: $(BUILD)/unit/%/sim
+	$< +verilator+rand+reset+2 +verilator+seed+1
+
+$(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 	@mkdir -p $(BUILD)/unit
+	rm -rf $(BUILD)/unit/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	  -f rtl/apf.f dv/unit/apf_$*_tb.sv --top-module apf_$*_tb \
+	  -f rtl/apf.f $< --top-module apf_$*_tb \
 	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
-	$(BUILD)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+1
 
 include dv/sim.mk
 

@@ -338,7 +338,7 @@ plusargs) in parallel, at most one job per processor, with
 to ``build/sim/logs/``. A run passes when the simulation prints ``TEST PASSED
 <name>`` and exits with status zero. The runner prints the failing runs, a
 line saying whether every failure is listed in ``known_failing.txt``, and the
-closing line ``tests: N passed, M failed``. It exits non-zero for any failure
+closing line ``N passed, M failed``. It exits non-zero for any failure
 not listed there, and it reports a listed test that passed.
 
 To debug one run, call the binary with the plusargs from the first line of its

@@ -1,15 +1,33 @@
 #!/usr/bin/env bash
 # Applies every mutant of mutants.tsv to its own copy of the RTL and runs the test named for it.
+# usage: run.sh [ID...] runs the named rows only, every row without arguments
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waived=dv/mutants/waived.tsv
 work=build/mutants
 jobs=${MUTANT_JOBS:-4}
+sim_opt=${MUTANT_SIM_OPT:--O1}
 rm -rf "$work"
 mkdir -p "$work"
 
+rows() {
+  tail -n +2 "$table" | awk -F'\t' -v want="$*" '
+    BEGIN { n = split(want, ids, " "); for (i = 1; i <= n; i++) keep[ids[i]] = 1 }
+    n == 0 || ($1 in keep)'
+}
+if [[ $# -gt 0 && $(rows "$@" | wc -l) -ne $# ]]; then
+  echo "mutants: not every row named is in the table"
+  exit 1
+fi
+
 run_one() {
+  local start=$SECONDS verdict
+  verdict=$(verdict "$@")
+  echo "$1 $verdict $((SECONDS - start)) s"
+}
+
+verdict() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$work/$id
   local indent name seed
@@ -24,7 +42,7 @@ run_one() {
                  if (best == "" || distance < best) { best = distance; found = FNR } }
     END { print found }' "$file")
   if [[ -z "$line" ]]; then
-    echo "$id gone"
+    echo "gone"
     return
   fi
   indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
@@ -58,73 +76,78 @@ run_one() {
       echo "depth 5"
     } > "$dir/check.eqy"
     if timeout 1800 eqy -j 4 -f "$dir/check.eqy" -d "$dir/eqy" > "$dir/run.log" 2>&1; then
-      echo "$id equivalent"
+      echo "equivalent"
     elif grep -q "failed to prove\|Failed to prove\|not equivalent" "$dir/run.log"; then
-      echo "$id survived"
+      echo "survived"
     else
-      echo "$id error"
+      echo "error"
     fi
   elif [[ $test == unit-* ]]; then
     name=${test#unit-}
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
         -f "$dir/apf.f" "dv/unit/apf_${name}_tb.sv" --top-module "apf_${name}_tb" \
         -Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
-      echo "$id no-build"
+      echo "no-build"
       return
     fi
     timeout 900 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1 || true
     if grep -Eq ' 0 failed' "$dir/run.log" && ! grep -q 'Assertion failed' "$dir/run.log"; then
-      echo "$id survived"
+      echo "survived"
     elif grep -Eq ' [1-9][0-9]* failed|Assertion failed' "$dir/run.log"; then
-      echo "$id killed"
+      echo "killed"
     else
-      echo "$id error"
+      echo "error"
     fi
   else
     name=${test%:*}
     seed=1
     [[ $test == *:* ]] && seed=${test#*:}
-    if ! make -s sim-build SIM_DIR="$dir/sim" SIM_RTL="-f $dir/apf.f" SIM_JOBS=2 SIM_OPT=-O1 \
+    if ! make -s sim-build SIM_DIR="$dir/sim" SIM_RTL="-f $dir/apf.f" SIM_JOBS=2 SIM_OPT="$sim_opt" \
         > "$dir/build.log" 2>&1; then
-      echo "$id no-build"
+      echo "no-build"
       return
     fi
     timeout 900 "$dir/sim/obj/Vapf_tb_top" "+TEST=$name" "+seed=$seed" +verilator+rand+reset+2 \
       "+verilator+seed+$seed" > "$dir/run.log" 2>&1 || true
     if grep -q "^TEST PASSED" "$dir/run.log"; then
-      echo "$id survived"
+      echo "survived"
     elif grep -Eq "^TEST FAILED|Assertion failed" "$dir/run.log"; then
-      echo "$id killed"
+      echo "killed"
     else
-      echo "$id error"
+      echo "error"
     fi
   fi
 }
-export -f run_one
-export work
+export -f run_one verdict
+export work sim_opt
 
-# Every named test must pass on the unchanged design, or its kills mean nothing
+# Every named test must pass on the unchanged design, or its kills mean nothing. The testbenches are
+# the ones `make test` builds, and they are rebuilt only when a source has changed since.
 base=$work/base
 mkdir -p "$base"
-make -s sim-build SIM_DIR="$base/sim" SIM_OPT=-O1 > "$base/build.log" 2>&1 || { echo "mutants: the testbench does not build"; exit 1; }
-base_fail=0
-for test in $(tail -n +2 "$table" | cut -f8 | sort -u); do
+make -s sim-build SIM_JOBS=$((jobs * 2)) > "$base/build.log" 2>&1 ||
+  { cat "$base/build.log"; echo "mutants: the testbench does not build"; exit 1; }
+base_one() {
+  local test=$1 name seed
   case $test in
-    eqy*) ;;
     unit-*)
-      make -s "$test" BUILD="$base" > "$base/$test.log" 2>&1 || { echo "base $test fails"; base_fail=1; }
+      make -s "$test" JOBS=2 > "$base/$test.log" 2>&1 || echo "base $test fails"
       ;;
     *)
       name=${test%:*}
       seed=1
       [[ $test == *:* ]] && seed=${test#*:}
-      timeout 900 "$base/sim/obj/Vapf_tb_top" "+TEST=$name" "+seed=$seed" +verilator+rand+reset+2 \
+      timeout 900 build/sim/obj/Vapf_tb_top "+TEST=$name" "+seed=$seed" +verilator+rand+reset+2 \
         "+verilator+seed+$seed" > "$base/$name.$seed.log" 2>&1 || true
-      grep -q "^TEST PASSED" "$base/$name.$seed.log" || { echo "base $test fails"; base_fail=1; }
+      grep -q "^TEST PASSED" "$base/$name.$seed.log" || echo "base $test fails"
       ;;
   esac
-done
-if [[ $base_fail -ne 0 ]]; then
+}
+export -f base_one
+export base
+base_failures=$(rows "$@" | cut -f8 | grep -v '^eqy' | sort -u | xargs -r -n 1 -P "$jobs" bash -c 'base_one "$1"' _)
+if [[ -n $base_failures ]]; then
+  echo "$base_failures"
   echo "mutants: a named test fails on the unchanged design"
   exit 1
 fi
@@ -134,28 +157,38 @@ if [[ $(grep -c . "$waived") -gt 2 ]]; then
   echo "mutants: more than two rows are waived"
   exit 1
 fi
+
+# The longest rows start first so that none is left running alone at the end: equivalence
+# checks, then top-level builds, then unit testbenches
 {
-  tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
+  rows "$@" | while IFS=$'\t' read -r id unit kind file line old new test; do
     if grep -q "^$id"$'\t' "$waived"; then
       echo "$id waived" >&3
       continue
     fi
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+    case $test in
+      eqy*) rank=0 ;;
+      unit-*) rank=2 ;;
+      *) rank=1 ;;
+    esac
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$file" "$line" "$old" "$new" "$test"
+  done | sort -s -t$'\t' -k1,1n | cut -f2- | tr '\t\n' '\0\0' |
+    xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 } 3>&1 | sort | tee "$work/results.txt"
 
 # SUMMARY
-killed=$(grep -c ' killed$' "$work/results.txt" || true)
+killed=0
+equivalent=0
 survived=0
 failed=0
-while read -r id result; do
+while read -r id result _; do
   case $result in
-    killed | equivalent) ;;
+    killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     waived) echo "$id waived: $(grep "^$id"$'\t' "$waived" | cut -f2)" ;;
     survived) survived=$((survived + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done < "$work/results.txt"
-equivalent=$(grep -c ' equivalent$' "$work/results.txt" || true)
 echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived unwaived, $failed not run to a verdict"
 [[ $survived -eq 0 && $failed -eq 0 ]]

@@ -5,6 +5,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 TIMEOUT_SECONDS = 3000
 
@@ -44,6 +45,12 @@ def run_one(sim, logs, name, seed, plusargs):
     log_path = os.path.join(logs, label + ".log")
     command = [sim, f"+TEST={name}", f"+seed={seed}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}"] + plusargs
+    start = time.monotonic()
+    result = run_command(command, log_path, name)
+    return (name, label, *result, time.monotonic() - start)
+
+
+def run_command(command, log_path, name):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
@@ -51,20 +58,20 @@ def run_one(sim, logs, name, seed, plusargs):
             status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=TIMEOUT_SECONDS).returncode
         except subprocess.TimeoutExpired:
-            return name, label, False, f"timed out after {TIMEOUT_SECONDS} s"
+            return False, f"timed out after {TIMEOUT_SECONDS} s"
         except OSError as error:
-            return name, label, False, f"cannot run the simulation: {error}"
+            return False, f"cannot run the simulation: {error}"
     with open(log_path, errors="replace") as log:
         text = log.read()
     failed = re.search(r"^TEST FAILED \S+: (.*)$", text, re.M)
     if failed:
-        return name, label, False, failed.group(1)
+        return False, failed.group(1)
     if status != 0:
         errors = re.findall(r"^%Error.*$", text, re.M)
-        return name, label, False, errors[0] if errors else f"exit status {status}"
+        return False, errors[0] if errors else f"exit status {status}"
     if not re.search(rf"^TEST PASSED {re.escape(name)}$", text, re.M):
-        return name, label, False, "no result line"
-    return name, label, True, ""
+        return False, "no result line"
+    return True, ""
 
 
 def main():
@@ -85,9 +92,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = [pool.submit(run_one, args.sim, args.logs, *run) for run in runs]
         for future in futures:
-            name, label, passed, reason = future.result()
-            print(f"{'PASS' if passed else 'FAIL'} {label}" + (f": {reason}" if reason else ""),
-                  flush=True)
+            name, label, passed, reason, seconds = future.result()
+            print(f"{'PASS' if passed else 'FAIL'} {label} ({seconds:.1f} s)"
+                  + (f": {reason}" if reason else ""), flush=True)
             results.append((name, label, passed))
 
     failures = [(name, label) for name, label, passed in results if not passed]
@@ -105,7 +112,7 @@ def main():
     elif failures:
         print("every failure is listed as known failing")
     passed = len(results) - len(failures)
-    print(f"tests: {passed} passed, {len(failures)} failed")
+    print(f"{passed} passed, {len(failures)} failed")
     return 0 if results and not unexpected else 1
 
 
