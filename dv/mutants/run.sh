@@ -7,6 +7,7 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waived=dv/mutants/waived.tsv
 work=build/mutants
 jobs=${MUTANT_JOBS:-4}
+# The named tests run for seconds and a top-level build takes minutes, so mutants build at -O1
 sim_opt=${MUTANT_SIM_OPT:--O1}
 rm -rf "$work"
 mkdir -p "$work"
