@@ -47,6 +47,22 @@
 `include "dr4_scattered_hits.svh"
 `include "rev3_region_size.svh"
 `include "perf_all_engines.svh"
+`include "engines_common.svh"
+`include "spatial_footprint.svh"
+`include "spatial_write_read.svh"
+`include "spatial_buffer_full.svh"
+`include "spatial_limits.svh"
+`include "spatial_off.svh"
+`include "spatial_static_adaptive.svh"
+`include "corr_predict_train.svh"
+`include "corr_distance.svh"
+`include "corr_degree.svh"
+`include "corr_off.svh"
+`include "corr_static_adaptive.svh"
+`include "sweep_reset.svh"
+`include "sweep_flush.svh"
+`include "perf_list_walk.svh"
+`include "perf_kernels.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -99,6 +115,21 @@ task automatic run_test(input string name);
     "dr4_two_streams": test_dr4_two_streams();
     "dr4_scattered_hits": test_dr4_scattered_hits();
     "rev3_region_size": test_rev3_region_size();
+    "spatial_footprint": test_spatial_footprint();
+    "spatial_write_read": test_spatial_write_read();
+    "spatial_buffer_full": test_spatial_buffer_full();
+    "spatial_limits": test_spatial_limits();
+    "spatial_off": test_spatial_off();
+    "spatial_static_adaptive": test_spatial_static_adaptive();
+    "corr_predict_train": test_corr_predict_train();
+    "corr_distance": test_corr_distance();
+    "corr_degree": test_corr_degree();
+    "corr_off": test_corr_off();
+    "corr_static_adaptive": test_corr_static_adaptive();
+    "sweep_reset": test_sweep_reset();
+    "sweep_flush": test_sweep_flush();
+    "perf_list_walk": test_perf_list_walk();
+    "perf_kernels": test_perf_kernels();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
