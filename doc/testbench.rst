@@ -285,6 +285,107 @@ line) and helpers.
    * - ``rev3_region_size``
      - Small-page accesses next to a live 2 MiB tracker stay within their page
 
+Spatial and correlation engine tests
+------------------------------------
+
+These tests switch every other engine off and run in exact mode with a 30-cycle memory, so
+each request comes from the engine under test and the model checks it. They wait for the table
+sweep after reset before the first access. On top of the model's checks, each test compares the
+lines it sees with a reference of its own. ``engines_common.svh`` holds the monitor, the
+helpers and that reference. For the spatial engine it is the replay order of a pattern (nearest
+offset first, the higher one on equal distance, within the distance and at most four times the
+degree). For the correlation engine it is the successor table and history of the
+specification, fed with the recorded port accesses through a model of the recent-line filter,
+with the recent-issue filter applied to its candidates. The correlation tests keep their
+accesses 25 cycles apart, so every candidate of an access is out before the next one.
+
+A spatial pattern is stored only when its generation is replaced, so the spatial tests learn a
+footprint and then allocate 63 or more fresh regions before they replay it. The correlation
+tests walk chains of lines 128 KiB apart, which share one L2 set and therefore miss on every
+pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``spatial_footprint``
+     - Two random footprints of one PC at offsets 5 and 20, replayed on six regions in order,
+       and an offset that was never learned
+   * - ``spatial_write_read``
+     - The read of a pattern in the cycle after its write: by the replacing access itself, on
+       lane 1 of the same port cycle, and one, two and five port cycles later
+   * - ``spatial_buffer_full``
+     - Six allocations in consecutive cycles, two pattern write drops, a trigger that reads a
+       dropped write and one that reads a buffered write, then the other four generations
+   * - ``spatial_limits``
+     - A full pattern replayed with distance 1, 2, 16, 20 and 64 and degree 1, 2 and 8, at
+       offsets 0, 10 and 31
+   * - ``spatial_off``
+     - Engine and global enable cleared (nothing allocated or issued, table kept), and a
+       31-line burst cut by a disable, with no burst drop counted
+   * - ``spatial_static_adaptive``
+     - Epochs of 1,024 accesses: useless replays take the level from 2 to 1, a static epoch
+       uses the static row and keeps it, level 0 passes one trigger in eight, and used lines
+       bring the engine back to 1
+   * - ``corr_predict_train``
+     - Two lines of one index with different tags and a third with the same index and tag,
+       walked in a chain three times at distance 1 and degree 2
+   * - ``corr_distance``
+     - Chains of 72 lines at distance 1 and then 64, the history carried across the change
+   * - ``corr_degree``
+     - Two orders of one chain, walked with degrees 2, 2, 1, 8 and 2
+   * - ``corr_off``
+     - A pass with the engine disabled and half a pass with the global enable cleared, with
+       the history kept across both
+   * - ``corr_static_adaptive``
+     - Static and adaptive epochs of 1,024 accesses, levels 2, 1, 1, 0 and 1 through probes
+       whose successors are never used and a walk whose successors are
+
+Table sweep tests
+-----------------
+
+Both tests train the spatial and correlation tables, show that each proposes lines, and then
+send misses to random lines, one every fourth cycle, while the sweep runs. These misses never
+repeat and never share a region, so after the sweep no spatial or correlation request may
+appear. ``STATUS`` is polled until bit 8 clears, which must happen within one cycle of the end
+of the correlation sweep. Because the intake FIFOs hold no backlog at this rate, an access
+presented at edge ``E`` leaves at ``E + 4``, and the intake drop counters must equal the number
+of accesses that leave inside the sweep (2,048 cycles for the spatial engine, 4,096 for the
+correlation engine, which counts misses only).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``sweep_reset``
+     - Reset between edges in mid-traffic, drops of both engines after it, nothing proposed
+       from the swept tables
+   * - ``sweep_flush``
+     - A flush in mid-traffic and a second flush 600 to 1,400 cycles later, which restarts
+       the sweep, with the L2 holding no prefetch at either
+
+List walk and kernel runs
+-------------------------
+
+These runs use the block's reset configuration (every engine enabled, cap 48) and a 60-cycle
+memory, with a fresh L2 for each run and the trace started once the sweep has ended. They are
+measured against a run of the same trace with the block disabled.
+
+``perf_list_walk`` walks a linked list twice. Its figures are taken from the training port
+during the second pass: prefetch hits (first uses and late merges, told apart by whether the
+line is still in a prefetch MSHR) over the primary misses of the disabled run. The 2,048-node
+list places its nodes 128 KiB apart on 2 MiB pages, so 32 nodes share each of 64 L2 sets and
+the second pass misses without prefetching. Its second-pass coverage must be at least 0.50. The
+40,000-node list is larger than the L2 (32,768 lines) and is reported beside it with the bound
+4,096 / nodes that the successor table sets, without a target. The test also fails when a
+disabled second pass misses on fewer than nine nodes in ten, because the list would then not
+measure the prefetcher.
+
+``perf_kernels`` runs ``hash_probe`` and ``gather`` and reports coverage, accuracy and
+timeliness without a target.
+
 Writing a test
 --------------
 
