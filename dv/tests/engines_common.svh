@@ -454,15 +454,19 @@ function automatic longint sweep_expected_drops(input int first, input longint s
   return count;
 endfunction
 
-task automatic sweep_check_drops(input string where, input int first, input longint starts[$]);
+// The counts are added to the counter values read before the traffic, because training at one
+// access every two cycles can fill the correlation engine's intake FIFO.
+task automatic sweep_check_drops(input string where, input int first, input longint starts[$],
+                                 input longint spatial_before = 0,
+                                 input longint corr_before = 0);
   logic [31:0] value;
   longint expected;
-  expected = sweep_expected_drops(first, starts, SpatialSweepCycles, 0);
+  expected = spatial_before + sweep_expected_drops(first, starts, SpatialSweepCycles, 0);
   reg_read(cnt_eng(EngSpatial, CntIntakeDrop), value);
   $display("%s: spatial intake drops %0d, expected %0d", where, value, expected);
   if (value != expected || value == 0)
     test_fail($sformatf("%s: spatial intake drops %0d, expected %0d", where, value, expected));
-  expected = sweep_expected_drops(first, starts, CorrSweepCycles, 1);
+  expected = corr_before + sweep_expected_drops(first, starts, CorrSweepCycles, 1);
   reg_read(cnt_eng(EngCorr, CntIntakeDrop), value);
   $display("%s: correlation intake drops %0d, expected %0d", where, value, expected);
   if (value != expected || value == 0)

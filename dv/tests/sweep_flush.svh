@@ -21,11 +21,14 @@ task automatic test_sweep_flush();
   int first_access;
   int first_issue;
   logic [31:0] value;
+  logic [31:0] spatial_before, corr_before;
 
   l2.memory_latency = 30;
   reg_write(RegCtrl, sweep_ctrl());
   eng_sweep_done();
   sweep_train(area, chain);
+  reg_read(cnt_eng(EngSpatial, CntIntakeDrop), spatial_before);
+  reg_read(cnt_eng(EngCorr, CntIntakeDrop), corr_before);
   first_access = eng_accesses.size();
   first_issue = eng_issues.size();
 
@@ -46,6 +49,6 @@ task automatic test_sweep_flush();
   wait_traffic_done();
   wait_idle();
 
-  sweep_check_drops("after two flushes", first_access, starts);
+  sweep_check_drops("after two flushes", first_access, starts, spatial_before, corr_before);
   sweep_check_empty("after two flushes", area, chain, first_issue);
 endtask
