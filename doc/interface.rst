@@ -390,25 +390,33 @@ has no effect. It never allocates, ends a generation or triggers. A loop that
 the stride engine prefetches therefore adds to the footprints of the regions
 that its first accesses allocated, and starts no new generations.
 
-The engine takes the oldest access of its intake FIFO in every cycle in which
-the FIFO is not empty, and the second oldest in the same cycle unless both
-would allocate. The second would allocate when its region is not in the table
-after the first's update and it is not covered. An access presented in port
+The engine takes accesses from its intake FIFO in order, up to two a cycle.
+The oldest access leaves in every cycle in which the FIFO is not empty. The
+second oldest leaves with it when both lie in one region, and also whenever
+the engine is disabled or its sweep runs, and otherwise it waits for the next
+cycle. At most the first access of a cycle allocates, because the second is
+in the region that the first found or allocated. An access presented in port
 cycle ``p`` leaves in cycle ``c = max(p + 4, c' + d)``, where ``c'`` is the
 cycle in which the access ahead of it left, and ``d`` is 0 when that access was
 the first of its cycle and the two may leave together, and 1 otherwise. It uses
 the settings written before cycle ``c``. An access that leaves while the engine
 is disabled is discarded, and during the table sweep (see below) it is dropped
 and counted in the engine's intake drops. A discarded or dropped access
-allocates nothing, so two of them leave together.
+allocates nothing.
+
+We pair accesses by region rather than by their table outcome because the
+outcome needs the 64-entry compare, and a pop decided behind that compare does
+not meet the 575 MHz clock. The compare therefore has a cycle of its own, and
+an access that leaves in cycle ``c`` is applied to the table in cycle
+``c + 2``, the apply cycle.
 
 The pattern history table's port is shared by reads, writes and the sweep, with
-these timings:
+these timings, where ``a`` is the apply cycle of an allocation:
 
-* The read of an allocation in cycle ``c`` uses the port in cycle ``c + 1``.
-* The write of a replaced generation enters a 4-entry write buffer at the end
-  of cycle ``c``, after that cycle's drain below. When the buffer then holds 5
-  writes, its oldest is dropped and counted in the pattern write drops.
+* The read of the allocation uses the port in cycle ``a + 1``.
+* The write of the generation it replaces enters a 4-entry write buffer at the
+  end of cycle ``a``, after that cycle's drain below. When the buffer then
+  holds 5 writes, its oldest is dropped and counted in the pattern write drops.
 * In every cycle in which no read uses the port, the buffer's oldest write is
   written to the SRAM and leaves the buffer at the end of that cycle.
 * A read returns the newest buffered write with the same index, and otherwise
@@ -418,7 +426,10 @@ The buffer timing is a function of the access sequence, so a dropped write is
 predicted exactly by a model that keeps the same buffer. Writes drain only in
 cycles without a read, so the table keeps every generation only while
 allocations come at most one every two cycles on average. A burst of
-allocations at one a cycle drops all but the last four of its writes.
+allocations at one a cycle drops all but the last four of its writes. The
+sweep and the flush act in the port's cycles, and a flush ends every access
+that has left the FIFO but has not yet been applied, so the two-cycle offset
+between leaving and applying cannot be seen at the ports.
 
 Correlation engine
 ~~~~~~~~~~~~~~~~~~
@@ -473,6 +484,14 @@ before cycle ``c``. An access that leaves while the engine is disabled is
 discarded, and during the table sweep it is dropped and counted in the
 engine's intake drops. A discarded or dropped access leaves the history as it
 was.
+
+The candidates of an access that leaves in cycle ``c`` enter the burst FIFO at
+the end of cycle ``c + 3`` when it was applied at distance 1 and at the end of
+cycle ``c + 4`` at a larger distance, and the level-0 sample counter moves in
+that cycle. A flush in cycle ``f`` ends every access whose candidates are due
+in cycle ``f`` or later, so such an access gives no candidates and does not
+move the counter. Candidates that come due while the engine is disabled are
+lost without counting. A flush does not change the exit rule above.
 
 Table sweep
 ~~~~~~~~~~~
