@@ -350,9 +350,10 @@ send misses to random lines, one every fourth cycle, while the sweep runs. These
 repeat and never share a region, so after the sweep no spatial or correlation request may
 appear. ``STATUS`` is polled until bit 8 clears, which must happen within one cycle of the end
 of the correlation sweep. Because the intake FIFOs hold no backlog at this rate, an access
-presented at edge ``E`` leaves at ``E + 4``, and the intake drop counters must equal the number
-of accesses that leave inside the sweep (2,048 cycles for the spatial engine, 4,096 for the
-correlation engine, which counts misses only).
+presented at edge ``E`` leaves at ``E + 4``. Each intake drop counter must grow by exactly the
+number of accesses that leave inside the sweep (2,048 cycles for the spatial engine, 4,096 for
+the correlation engine, which counts misses only). The growth is taken from a read before the
+traffic, because the training before it can fill the correlation engine's intake FIFO.
 
 .. list-table::
    :header-rows: 1
