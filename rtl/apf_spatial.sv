@@ -81,11 +81,14 @@ module apf_spatial
     logic [SampleShiftW-1:0] level0_shift;
   } lookup_t;
 
-  // A pair of accesses to one region, the first of which may allocate
+  // Up to two accesses to one region, of which the first uncovered one may allocate
   typedef struct packed {
-    lookup_t               lookup;
+    lookup_t               lookup;         // the allocating access, in the region of the first
+    logic                  opens;          // an uncovered access can allocate
+    logic                  first_covered;
+    logic [RegionOffW-1:0] first;          // offset of the first access
     logic                  two;
-    logic [RegionOffW-1:0] second;  // offset of the second access
+    logic [RegionOffW-1:0] second;         // offset of the second access
     logic [HashKeptW-1:0]  hash;
   } pair_t;
 
@@ -159,8 +162,7 @@ module apf_spatial
 
   // STAGE 0: POP
   // Two accesses leave together only when they share a region, so the pop needs no table lookup
-  // and at most the first of a pair allocates. Dropped and discarded accesses always leave two a
-  // cycle.
+  // and at most one of a pair allocates. Dropped and discarded accesses always leave two a cycle.
   logic enable;
   logic train;
   logic same;
@@ -176,24 +178,41 @@ module apf_spatial
   assign take[1] = intake_valid_i[0] && intake_valid_i[1] && (!train || same);
   assign intake_pop_o = take;
 
+  // A covered first access cannot allocate, so the second one supplies the PC, page and level of
+  // a pair's allocation. The select is the covered mark alone to keep the region compare off it.
   // Settings and levels are taken in the cycle in which the access leaves the intake FIFO.
   always_comb begin : p_pair
+    logic [PcW-1:0] pc;
+    logic gen;
+    logic large_page;
+    logic [RegionOffW-1:0] offset;
     logic [HashKeptW-1:0] hash;
-    logic [LineW-1:0] line;
     level_row_t row;
     logic adaptive;
     logic [LevelW-1:0] level;
-    hash = HashKeptW'(pc_hash(intake_i[0].pc));
-    line = line_of(intake_i[0].addr);
+    pc = intake_i[0].pc;
+    gen = intake_i[0].gen;
+    large_page = intake_i[0].large_page;
+    offset = intake_i[0].addr[LineOffW+:RegionOffW];
+    if (intake_i[0].covered) begin
+      pc = intake_i[1].pc;
+      gen = intake_i[1].gen;
+      large_page = intake_i[1].large_page;
+      offset = intake_i[1].addr[LineOffW+:RegionOffW];
+    end
+    hash = HashKeptW'(pc_hash(pc));
     adaptive = settings_i.engine[EngSpatial].adaptive;
-    level = level_i[intake_i[0].gen][EngSpatial];
+    level = level_i[gen][EngSpatial];
     row = row_of(settings_i.engine[EngSpatial], level);
+    pair_s0.opens = !intake_i[0].covered || (take[1] && !intake_i[1].covered);
+    pair_s0.first_covered = intake_i[0].covered;
+    pair_s0.first = intake_i[0].addr[LineOffW+:RegionOffW];
     pair_s0.two = take[1];
     pair_s0.second = intake_i[1].addr[LineOffW+:RegionOffW];
     pair_s0.hash = hash;
-    pair_s0.lookup.line = line;
+    pair_s0.lookup.line = {intake_i[0].addr[PaW-1:LineOffW+RegionOffW], offset};
     pair_s0.lookup.tag = hash[HashKeptW-1:6];
-    pair_s0.lookup.region_2m = settings_i.region_2m && intake_i[0].large_page;
+    pair_s0.lookup.region_2m = settings_i.region_2m && large_page;
     pair_s0.lookup.distance = row.distance;
     pair_s0.lookup.limit = LimitW'({row.degree, 2'b00});
     pair_s0.lookup.fill = (row.l2_fill && (SpatialConf >= settings_i.l2_fill_threshold))
@@ -288,8 +307,8 @@ module apf_spatial
     if (last_alloc_q) match = (match_q & ~last_slot_q) | (follows_q ? last_slot_q : '0);
     apply = valid_s2_q && !cmd_i.flush;
     hit   = |match;
-    slot  = hit ? match : (full ? oldest : free);
-    alloc = apply && !hit;
+    slot  = hit ? match : (pair_s2_q.opens ? (full ? oldest : free) : '0);
+    alloc = apply && !hit && pair_s2_q.opens;
     evict = alloc && full;
   end
 
@@ -304,11 +323,15 @@ module apf_spatial
   end
 
   // STAGE 2: TABLE WRITE
-  logic [RegionLines-1:0] bits;
+  // A covered first access has no effect on a region that the second one then allocates.
+  logic [RegionLines-1:0] first_bit;
+  logic [RegionLines-1:0] second_bit;
+  logic [RegionLines-1:0] opened_bits;
   generation_t fresh;
 
-  assign bits = (RegionLines'(1) << pair_s2_q.lookup.line[RegionOffW-1:0])
-      | (pair_s2_q.two ? RegionLines'(1) << pair_s2_q.second : '0);
+  assign first_bit = RegionLines'(1) << pair_s2_q.first;
+  assign second_bit = pair_s2_q.two ? RegionLines'(1) << pair_s2_q.second : '0;
+  assign opened_bits = (pair_s2_q.first_covered ? '0 : first_bit) | second_bit;
   assign fresh = '{
           region: pair_s2_q.lookup.line[LineW-1:RegionOffW],
           hash: pair_s2_q.hash,
@@ -328,7 +351,7 @@ module apf_spatial
   always_ff @(posedge clk_i) begin : p_table_data
     for (int r = 0; r < Regions; r++) begin
       if (apply && slot[r]) begin
-        footprint_q[r] <= (alloc ? '0 : footprint_q[r]) | bits;
+        footprint_q[r] <= alloc ? opened_bits : (footprint_q[r] | first_bit | second_bit);
       end
       if (alloc && slot[r]) generation_q[r] <= fresh;
     end
@@ -636,8 +659,20 @@ module apf_spatial
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    intake_pop_o[1] && enable && !sweeping |-> same);
 
+  logic touched;
+
+  assign touched = apply && (hit || pair_s2_q.opens);
+
   a_slot_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply |-> $onehot(slot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) touched |-> $onehot(slot));
+
+  a_covered_no_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apply && !hit && !pair_s2_q.opens |-> slot == '0);
+
+  a_covered_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc && pair_s2_q.first_covered |-> pair_s2_q.two);
 
   a_oldest_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(oldest));

@@ -227,6 +227,7 @@ module apf_spatial_tb;
   endfunction
 
   // Applies one access, and returns whether it allocated
+  // A covered access only sets its bit in a region that an entry holds.
   function automatic bit model_apply(input obs_t access, input lookup_t lookup);
     longint line;
     longint region;
@@ -241,6 +242,7 @@ module apf_spatial_tb;
       m_used[r] = ++m_clock;
       return 1'b0;
     end
+    if (access.covered) return 1'b0;
     r = choose();
     if (m_valid[r]) begin
       m_buffer.push_back('{index: index_of(m_hash[r], m_offset[r]), tag: m_hash[r] >> 6,
@@ -486,7 +488,8 @@ module apf_spatial_tb;
   endfunction
 
   function automatic obs_t access_of(input logic [PcW-1:0] pc, input logic [LineW-1:0] line,
-                                     input access_e kind = AccMiss, input bit gen = 1'b0);
+                                     input access_e kind = AccMiss, input bit gen = 1'b0,
+                                     input bit covered = 1'b0);
     obs_t result;
     result = '0;
     result.valid = 1'b1;
@@ -495,20 +498,23 @@ module apf_spatial_tb;
     result.kind = kind;
     result.large_page = line[0];
     result.gen = gen;
+    result.covered = covered;
     return result;
   endfunction
 
   // Queues accesses at the falling edge, so they are heads from the next cycle on.
-  task automatic send(input logic [PcW-1:0] pc, input logic [LineW-1:0] line, input bit gen = 1'b0);
+  task automatic send(input logic [PcW-1:0] pc, input logic [LineW-1:0] line, input bit gen = 1'b0,
+                      input bit covered = 1'b0);
     @(negedge clk);
-    fifo.push_back(access_of(pc, line, AccMiss, gen));
+    fifo.push_back(access_of(pc, line, AccMiss, gen, covered));
     intake_valid = heads_valid();
     intake = heads();
   endtask
 
   // Several accesses in one cycle
-  task automatic send_now(input logic [PcW-1:0] pc, input logic [LineW-1:0] line);
-    fifo.push_back(access_of(pc, line));
+  task automatic send_now(input logic [PcW-1:0] pc, input logic [LineW-1:0] line,
+                          input bit covered = 1'b0);
+    fifo.push_back(access_of(pc, line, AccMiss, 1'b0, covered));
     intake_valid = heads_valid();
     intake = heads();
   endtask
@@ -824,6 +830,103 @@ module apf_spatial_tb;
     check("bursts dropped at a full FIFO", burst_drops == 2);
     check("every queued burst aged out", (age_outs == 4) && (seen.size() == 0));
 
+    // A covered access in a held region adds its bit to the footprint that is later replayed.
+    start("covered access to a held region");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    send(PcA, at(3000, 5));
+    send(PcB, at(3000, 7), 1'b0, 1'b1);
+    send(PcB, at(3000, 2), 1'b0, 1'b1);
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(3001, 5));
+    lines = '{at(3001, 7), at(3001, 2)};
+    expect_lines("covered bits replay", lines);
+
+    // A covered touch makes its entry the most recently used, so the next allocation replaces
+    // the second oldest region.
+    start("covered access keeps its region");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    for (int r = 0; r < Regions; r++) begin
+      send(PcFiller + 64'(r << 2), at(3100 + r, 4));
+      send(PcFiller + 64'(r << 2), at(3100 + r, 6));
+    end
+    send(PcB, at(3100, 8), 1'b0, 1'b1);
+    send(PcFiller, at(3200, 4));
+    settle();
+    seen.delete();
+    send(PcFiller + 64'(1 << 2), at(3300, 4));
+    lines = '{at(3300, 6)};
+    expect_lines("second oldest region was written", lines);
+    send(PcFiller, at(3301, 4));
+    lines.delete();
+    expect_lines("covered region stays", lines);
+
+    // A covered access to an absent region neither allocates nor triggers, so the uncovered
+    // access after it opens the generation with its own PC and offset.
+    start("covered access to an absent region");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    send(PcA, at(3400, 5));
+    send(PcA, at(3400, 6));
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(3401, 5), 1'b0, 1'b1);
+    send(PcA, at(3401, 3), 1'b0, 1'b1);
+    lines.delete();
+    expect_lines("covered access does not trigger", lines);
+    send(PcB, at(3401, 9));
+    send(PcB, at(3401, 10));
+    fill_table(64, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(3402, 5));
+    lines = '{at(3402, 6)};
+    expect_lines("covered access wrote no generation", lines);
+    send(PcB, at(3403, 9));
+    lines = '{at(3403, 10)};
+    expect_lines("uncovered access opened the generation", lines);
+
+    // A covered and an uncovered access of one region leave together in either order. Only the
+    // uncovered one allocates, and the covered one's bit is set only when it comes second.
+    start("covered and uncovered access paired");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    send(PcA, at(3500, 5));
+    send(PcA, at(3500, 6));
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    count = pairs;
+    @(negedge clk);
+    send_now(PcB, at(3501, 3), 1'b1);
+    send_now(PcA, at(3501, 5));
+    lines = '{at(3501, 6)};
+    expect_lines("covered first, uncovered second triggers", lines);
+    send(PcA, at(3501, 9));
+    @(negedge clk);
+    send_now(PcB, at(3502, 12));
+    send_now(PcA, at(3502, 14), 1'b1);
+    settle();
+    check("both orders leave as pairs", pairs == count + 2);
+    fill_table(64, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(3503, 5));
+    lines = '{at(3503, 9)};
+    expect_lines("covered first sets no bit", lines);
+    send(PcB, at(3504, 12));
+    lines = '{at(3504, 14)};
+    expect_lines("covered second sets its bit", lines);
+
+    // Covered accesses that leave during the sweep are dropped and counted like the others.
+    start("covered accesses during the sweep", 1'b0);
+    idle(10);
+    @(negedge clk);
+    for (int j = 0; j < 4; j++) send_now(PcA, at(3600 + j, 3), 1'b1);
+    send_now(PcA, at(3610, 3));
+    idle(Entries);
+    check("covered sweep drops are counted", (sweep_drops == 5) && (fifo.size() == 0));
+
     // Random traffic of a few PCs over a few regions, with pairs, stalls, settings and flushes
     start("random traffic");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -854,7 +957,8 @@ module apf_spatial_tb;
           int region;
           pc = int'($urandom % 6);
           region = int'($urandom % 96);
-          send_now(PcA + 64'(pc << 2), at(2000 + region, int'($urandom % 4) * 8 + pc));
+          send_now(PcA + 64'(pc << 2), at(2000 + region, int'($urandom % 4) * 8 + pc),
+                   ($urandom % 3) == 0);
           count++;
         end
       end
