@@ -120,6 +120,8 @@ module apf_spatial_tb;
   int triggers;
   int mismatches;
   int checked_cycles;
+  int covered_hits;
+  int covered_misses;
 
   assign tick = (cycle % TickCycles) == 0;
 
@@ -240,9 +242,13 @@ module apf_spatial_tb;
     if (r >= 0) begin
       m_footprint[r][offset] = 1'b1;
       m_used[r] = ++m_clock;
+      if (access.covered) covered_hits++;
       return 1'b0;
     end
-    if (access.covered) return 1'b0;
+    if (access.covered) begin
+      covered_misses++;
+      return 1'b0;
+    end
     r = choose();
     if (m_valid[r]) begin
       m_buffer.push_back('{index: index_of(m_hash[r], m_offset[r]), tag: m_hash[r] >> 6,
@@ -933,6 +939,8 @@ module apf_spatial_tb;
     $display("apf_spatial_tb: seed %0d", seed);
     void'($urandom(seed));
     count = 0;
+    covered_hits = 0;
+    covered_misses = 0;
     for (int n = 0; n < 30000; n++) begin
       @(negedge clk);
       if ($urandom % 256 == 0) begin
@@ -970,7 +978,11 @@ module apf_spatial_tb;
     $display(
         "apf_spatial_tb: random traffic: %0d accesses, %0d pairs, %0d triggers, %0d candidates, %0d pattern drops, %0d burst drops, %0d age-outs",
         count, pairs, triggers, seen.size(), pattern_drops, burst_drops, age_outs);
+    $display(
+        "apf_spatial_tb: random traffic: %0d covered accesses applied to a held region, %0d to an absent one",
+        covered_hits, covered_misses);
     check("random traffic gives candidates and pairs", (seen.size() != 0) && (pairs != 0));
+    check("random traffic applies covered accesses", (covered_hits != 0) && (covered_misses != 0));
 
     check("every cycle equals the model", (mismatches == 0) && (checked_cycles != 0));
     $display("apf_spatial_tb: %0d cycles compared with the model, %0d mismatches", checked_cycles,
