@@ -37,7 +37,7 @@ module apf_inflight
     output logic             spurious_o,
 
     // TIMEOUT
-    output logic [OutstandW-1:0] timeout_o  // entries timed out on the last tick
+    output logic [OutstandW-1:0] timeout_o  // entries that expired on the last tick
 );
 
   localparam int unsigned TallyW = $clog2(NumEntries + 1);
@@ -51,11 +51,11 @@ module apf_inflight
   logic [NumEntries-1:0] accepted_q;  // the L2 has taken the request
   logic [NumEntries-1:0] expired_q;  // timeout already counted
   logic [NumEntries-1:0][LineW-1:0] line_q;
-  logic [NumEntries-1:0][AgeW-1:0] age_q;
+  logic [NumEntries-1:0][AgeW-1:0] next_age_q;  // age after the next tick, saturating
+  logic [NumEntries-1:0] expire_q;  // expired on the last tick
   logic [OutstandW-1:0] count_q;
   logic recent_accept_q;
   logic [SlotW-1:0] recent_accept_slot_q;
-  logic [TallyW-1:0] timeout_count_q;
 
   // CHECK
   logic [NumEntries-1:0] check_match;
@@ -69,11 +69,19 @@ module apf_inflight
   assign check_hit_o = |check_match;
 
   // FREE SLOT
+  // The lowest free entry takes the line and age of the request being loaded
+  // in every cycle, so the entry data is written without waiting for the load
+  // decision. Only the valid bit waits for it.
+  logic [NumEntries-1:0] free_slot;
+
   always_comb begin
     alloc_slot_o = '0;
+    free_slot    = '0;
     for (int i = NumEntries - 1; i >= 0; i--) begin
       if (!valid_q[i]) begin
         alloc_slot_o = SlotW'(i);
+        free_slot    = '0;
+        free_slot[i] = 1'b1;
       end
     end
   end
@@ -112,22 +120,26 @@ module apf_inflight
   assign count_o = count_q;
 
   // TIMEOUT
-  // Entries that expire on one tick are counted together, a cycle after the tick.
-  logic [AgeW-1:0] timeout_last;
+  // Entries that expire on one tick are counted together, a cycle after the
+  // tick. The count is taken from the registered expiry bits, because the
+  // adder tree does not fit behind the age compare in the tick cycle.
   logic [NumEntries-1:0] expire;
   logic [TallyW-1:0] expire_count;
 
-  assign timeout_last = timeout_i - AgeW'(1);
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      expire[i] = tick_i && valid_q[i] && !expired_q[i] && next_age_q[i] >= timeout_i;
+    end
+  end
 
   always_comb begin
     expire_count = '0;
     for (int i = 0; i < NumEntries; i++) begin
-      expire[i]    = tick_i && valid_q[i] && !expired_q[i] && age_q[i] >= timeout_last;
-      expire_count = expire_count + TallyW'(expire[i]);
+      expire_count = expire_count + TallyW'(expire_q[i]);
     end
   end
 
-  assign timeout_o = OutstandW'(timeout_count_q);
+  assign timeout_o = OutstandW'(expire_count);
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,10 +150,10 @@ module apf_inflight
       count_q              <= '0;
       recent_accept_q      <= 1'b0;
       recent_accept_slot_q <= '0;
-      timeout_count_q      <= '0;
+      expire_q             <= '0;
     end else begin
       for (int i = 0; i < NumEntries; i++) begin
-        if (alloc_i && alloc_slot_o == SlotW'(i)) begin
+        if (alloc_i && free_slot[i]) begin
           valid_q[i]    <= 1'b1;
           accepted_q[i] <= 1'b0;
           expired_q[i]  <= 1'b0;
@@ -160,18 +172,18 @@ module apf_inflight
       count_q              <= count_d;
       recent_accept_q      <= accept_i;
       recent_accept_slot_q <= accept_slot_i;
-      timeout_count_q      <= expire_count;
+      expire_q             <= expire;
     end
   end
 
   // ENTRY DATA
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumEntries; i++) begin
-      if (alloc_i && alloc_slot_o == SlotW'(i)) begin
-        line_q[i] <= alloc_line_i;
-        age_q[i]  <= '0;
-      end else if (tick_i && age_q[i] != '1) begin
-        age_q[i] <= age_q[i] + AgeW'(1);
+      if (free_slot[i]) begin
+        line_q[i]     <= alloc_line_i;
+        next_age_q[i] <= AgeW'(1);
+      end else if (tick_i && next_age_q[i] != '1) begin
+        next_age_q[i] <= next_age_q[i] + AgeW'(1);
       end
     end
   end

@@ -42,9 +42,11 @@ module apf_issue
 );
 
   localparam int unsigned EngineW = $clog2(NumEngines);
+  localparam int unsigned NumConf = 2 ** ConfW;
   localparam int unsigned RecentEntries = Cfg.RecentEntries;
-  localparam int unsigned RecentW = (RecentEntries > 1) ? $clog2(RecentEntries) : 1;
-  localparam logic [RecentW-1:0] RecentLast = RecentW'(RecentEntries - 1);
+  localparam int unsigned RecentSlots = RecentEntries + 1;
+  localparam int unsigned RecentW = $clog2(RecentSlots);
+  localparam logic [RecentW-1:0] RecentLast = RecentW'(RecentSlots - 1);
   localparam int unsigned SlotW = (Cfg.InflightEntries > 1) ? $clog2(Cfg.InflightEntries) : 1;
   localparam int unsigned AgeOutW = $clog2(Cfg.PendingEntries + 1);
   localparam int unsigned LlcCountW = 2 ** SampleShiftW - 1;  // shifts up to 7
@@ -75,36 +77,52 @@ module apf_issue
   assign tick_o = tick_count_q == TickW'(TickCycles - 1);
 
   // PICK
-  logic [ConfW-1:0] best_conf;
+  // Each confidence level is decoded on its own, and the highest level with a
+  // candidate supplies the contenders.
+  logic [NumConf-1:0][NumEngines-1:0] at_level;
   logic [NumEngines-1:0] contend;
+  logic [NumEngines-1:0][NumEngines-1:0] ahead;  // [e][f] set when f precedes e in the rotation
   logic [NumEngines-1:0] grant;
   logic [EngineW-1:0] grant_index;
   logic [EngineW-1:0] last_grant_q;
   cand_t pick_d;
 
   always_comb begin
-    best_conf = '0;
-    for (int e = 0; e < NumEngines; e++) begin
-      if (cand_valid_i[e] && cand_i[e].conf > best_conf) begin
-        best_conf = cand_i[e].conf;
+    for (int c = 0; c < NumConf; c++) begin
+      for (int e = 0; e < NumEngines; e++) begin
+        at_level[c][e] = cand_valid_i[e] && cand_i[e].conf == ConfW'(c);
       end
     end
-    for (int e = 0; e < NumEngines; e++) begin
-      contend[e] = cand_valid_i[e] && cand_i[e].conf == best_conf;
+    contend = '0;
+    for (int c = 0; c < NumConf; c++) begin
+      if (|at_level[c]) begin
+        contend = at_level[c];
+      end
     end
   end
 
-  // Round robin among the contenders, starting after the last grant.
+  // Round robin among the contenders, starting after the last grant. The
+  // rotation order depends on the last grant only, so it is settled before
+  // the candidates arrive.
   always_comb begin
-    logic [EngineW-1:0] engine;
+    logic [EngineW-1:0] distance_e;
+    logic [EngineW-1:0] distance_f;
+    for (int e = 0; e < NumEngines; e++) begin
+      distance_e = EngineW'(e) - last_grant_q - EngineW'(1);
+      for (int f = 0; f < NumEngines; f++) begin
+        distance_f  = EngineW'(f) - last_grant_q - EngineW'(1);
+        ahead[e][f] = distance_f < distance_e;
+      end
+    end
+  end
+
+  always_comb begin
     grant       = '0;
     grant_index = last_grant_q;
-    for (int k = NumEngines; k >= 1; k--) begin
-      engine = last_grant_q + EngineW'(k);
-      if (contend[engine]) begin
-        grant         = '0;
-        grant[engine] = 1'b1;
-        grant_index   = engine;
+    for (int e = 0; e < NumEngines; e++) begin
+      grant[e] = contend[e] && !(|(contend & ahead[e]));
+      if (grant[e]) begin
+        grant_index = EngineW'(e);
       end
     end
   end
@@ -144,14 +162,18 @@ module apf_issue
   end
 
   // RECENT-ISSUE FILTER
-  logic [RecentEntries-1:0] recent_valid_q;
-  logic [RecentEntries-1:0][LineW-1:0] recent_line_q;
+  // The ring has one slot more than the filter holds. The slot under the
+  // pointer is never valid and takes the line being loaded in every cycle, so
+  // the line write does not wait for the load decision.
+  logic [RecentSlots-1:0] recent_valid_q;
+  logic [RecentSlots-1:0][LineW-1:0] recent_line_q;
   logic [RecentW-1:0] recent_ptr_q;
+  logic [RecentW-1:0] recent_next;
   logic recent_hit;
 
   always_comb begin
     recent_hit = 1'b0;
-    for (int i = 0; i < RecentEntries; i++) begin
+    for (int i = 0; i < RecentSlots; i++) begin
       recent_hit = recent_hit || (recent_valid_q[i] && recent_line_q[i] == pick_q.line);
     end
   end
@@ -192,7 +214,7 @@ module apf_issue
   );
 
   // PENDING QUEUE
-  logic [Cfg.PendingEntries-1:0] pend_hit;
+  logic pend_hit;
   logic merge;
   logic insert;
   logic pend_full;
@@ -251,8 +273,8 @@ module apf_issue
   assign in_region = same_region(pick_q.line, pick_q.trigger_line, pick_q.region_2m);
   assign region_ok = pick_q.no_limit || in_region;
   assign check_pass = pick_valid_q && !flush && region_ok && !recent_hit && !inflight_hit;
-  assign merge = check_pass && |pend_hit;
-  assign fresh = check_pass && !(|pend_hit);
+  assign merge = check_pass && pend_hit;
+  assign fresh = check_pass && !pend_hit;
 
   assign out_free = !out_valid_q || issue_ready_i;
   assign token_free = allocated < settings_i.cap && allocated < TableEntries;
@@ -324,6 +346,10 @@ module apf_issue
   assign issue_o       = out_q;
 
   // RECENT-ISSUE FILTER WRITE
+  // A load validates the slot under the pointer and drops the oldest line,
+  // whose slot becomes the next free one.
+  assign recent_next   = (recent_ptr_q == RecentLast) ? '0 : recent_ptr_q + RecentW'(1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
@@ -333,14 +359,13 @@ module apf_issue
       recent_ptr_q   <= '0;
     end else if (load) begin
       recent_valid_q[recent_ptr_q] <= 1'b1;
-      recent_ptr_q <= (recent_ptr_q == RecentLast) ? '0 : recent_ptr_q + RecentW'(1);
+      recent_valid_q[recent_next]  <= 1'b0;
+      recent_ptr_q                 <= recent_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      recent_line_q[recent_ptr_q] <= load_line;
-    end
+    recent_line_q[recent_ptr_q] <= load_line;
   end
 
   // FEEDBACK REGISTER
@@ -377,7 +402,7 @@ module apf_issue
 
   always_comb begin
     load_in_recent = 1'b0;
-    for (int i = 0; i < RecentEntries; i++) begin
+    for (int i = 0; i < RecentSlots; i++) begin
       load_in_recent = load_in_recent || (recent_valid_q[i] && recent_line_q[i] == load_line);
     end
   end
@@ -396,6 +421,15 @@ module apf_issue
 
   a_allocated_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) allocated <= TableEntries);
+
+  a_recent_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !recent_valid_q[recent_ptr_q]);
+
+  int recent_used;
+  assign recent_used = $countones(recent_valid_q);
+
+  a_recent_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recent_used <= RecentEntries);
 
   a_load_not_recent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !load_in_recent);

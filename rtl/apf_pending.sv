@@ -18,16 +18,16 @@ module apf_pending
     input logic [AgeW-1:0] age_limit_i,
 
     // CANDIDATE
-    input  logic    [     LineW-1:0] cand_line_i,
-    input  logic    [     ConfW-1:0] cand_conf_i,
-    input  fill_e                    cand_fill_i,
-    input  engine_e                  cand_source_i,
-    output logic    [NumEntries-1:0] hit_o,
-    input  logic                     merge_i,
-    input  logic                     insert_i,
-    output logic                     full_o,
-    output logic    [     ConfW-1:0] victim_conf_o,
-    output engine_e                  victim_source_o,
+    input  logic    [LineW-1:0] cand_line_i,
+    input  logic    [ConfW-1:0] cand_conf_i,
+    input  fill_e               cand_fill_i,
+    input  engine_e             cand_source_i,
+    output logic                hit_o,
+    input  logic                merge_i,
+    input  logic                insert_i,
+    output logic                full_o,
+    output logic    [ConfW-1:0] victim_conf_o,
+    output engine_e             victim_source_o,
 
     // HEAD
     output logic                head_valid_o,
@@ -43,38 +43,48 @@ module apf_pending
 
   localparam int unsigned FillW = $bits(fill_e);
   localparam int unsigned SourceW = $bits(engine_e);
+  localparam int unsigned NumSlots = NumEntries + 1;
 
   if (NumEntries < 1) begin : g_bad_entries
     $error("apf_pending needs at least one entry");
   end
 
-  // ENTRIES
-  logic [NumEntries-1:0] valid_q;
-  logic [NumEntries-1:0][NumEntries-1:0] older_q;  // [i][j] set when entry i was written before j
-  logic [NumEntries-1:0][LineW-1:0] line_q;
-  logic [NumEntries-1:0][ConfW-1:0] conf_q;
-  logic [NumEntries-1:0][FillW-1:0] fill_q;
-  logic [NumEntries-1:0][SourceW-1:0] source_q;
-  logic [NumEntries-1:0][AgeW-1:0] age_q;
+  // SLOTS
+  // One slot more than the queue holds is built, so at least one slot is free
+  // at the start of every cycle. The checked candidate is written into the
+  // lowest free slot in every cycle and the insert decision only sets its
+  // valid bit, which keeps the wide data enables off the check path. A
+  // replacement clears the victim's valid bit instead of writing over it.
+  logic [NumSlots-1:0] valid_q;
+  logic [NumSlots-1:0][NumSlots-1:0] older_q;  // [i][j] set when slot i was written before j
+  logic [NumSlots-1:0][LineW-1:0] line_q;
+  logic [NumSlots-1:0][ConfW-1:0] conf_q;
+  logic [NumSlots-1:0][FillW-1:0] fill_q;
+  logic [NumSlots-1:0][SourceW-1:0] source_q;
+  logic [NumSlots-1:0][AgeW-1:0] next_age_q;  // age after the next tick, saturating
 
   // LOOKUP
+  logic [NumSlots-1:0] hit;
+
   always_comb begin
-    for (int i = 0; i < NumEntries; i++) begin
-      hit_o[i] = valid_q[i] && line_q[i] == cand_line_i;
+    for (int i = 0; i < NumSlots; i++) begin
+      hit[i] = valid_q[i] && line_q[i] == cand_line_i;
     end
   end
+
+  assign hit_o = |hit;
 
   // HEAD AND VICTIM
   // The head is the highest confidence and the oldest among equals. The
   // victim is the lowest confidence and again the oldest among equals.
-  logic [NumEntries-1:0] head_sel;
-  logic [NumEntries-1:0] victim_sel;
+  logic [NumSlots-1:0] head_sel;
+  logic [NumSlots-1:0] victim_sel;
 
   always_comb begin
-    for (int i = 0; i < NumEntries; i++) begin
+    for (int i = 0; i < NumSlots; i++) begin
       head_sel[i]   = valid_q[i];
       victim_sel[i] = valid_q[i];
-      for (int j = 0; j < NumEntries; j++) begin
+      for (int j = 0; j < NumSlots; j++) begin
         if (j != i && valid_q[j]) begin
           if (conf_q[j] > conf_q[i] || (conf_q[j] == conf_q[i] && older_q[j][i])) begin
             head_sel[i] = 1'b0;
@@ -101,7 +111,7 @@ module apf_pending
     head_source   = '0;
     victim_conf   = '0;
     victim_source = '0;
-    for (int i = 0; i < NumEntries; i++) begin
+    for (int i = 0; i < NumSlots; i++) begin
       head_line     = head_line | ({LineW{head_sel[i]}} & line_q[i]);
       head_conf     = head_conf | ({ConfW{head_sel[i]}} & conf_q[i]);
       head_fill     = head_fill | ({FillW{head_sel[i]}} & fill_q[i]);
@@ -122,17 +132,15 @@ module apf_pending
   // AGE OUT
   // An entry leaves at the tick that brings it to the limit. A head popped in
   // that cycle is issued instead of being counted.
-  logic [AgeW-1:0] age_last;
-  logic [NumEntries-1:0] age_out;
-  logic [NumEntries-1:0] popped;
-  logic [NumEntries-1:0] leaving;
+  logic [NumSlots-1:0] age_out;
+  logic [NumSlots-1:0] popped;
+  logic [NumSlots-1:0] leaving;
 
-  assign age_last = age_limit_i - AgeW'(1);
-  assign popped   = pop_i ? head_sel : '0;
+  assign popped = pop_i ? head_sel : '0;
 
   always_comb begin
-    for (int i = 0; i < NumEntries; i++) begin
-      age_out[i] = tick_i && valid_q[i] && age_q[i] >= age_last && !popped[i];
+    for (int i = 0; i < NumSlots; i++) begin
+      age_out[i] = tick_i && valid_q[i] && next_age_q[i] >= age_limit_i && !popped[i];
     end
   end
 
@@ -140,44 +148,51 @@ module apf_pending
 
   always_comb begin
     age_out_o = '0;
-    for (int i = 0; i < NumEntries; i++) begin
+    for (int i = 0; i < NumSlots; i++) begin
       age_out_o = age_out_o + CountW'(age_out[i]);
     end
   end
 
   // FREE SLOT
-  // Slots emptied in this cycle count as free, so a pop makes room for the
+  // Entries leaving in this cycle count as gone, so a pop makes room for the
   // candidate checked in the same cycle.
-  logic [NumEntries-1:0] free;
-  logic [NumEntries-1:0] first_free;
-  logic [NumEntries-1:0] insert_sel;
-
-  assign free   = ~valid_q | leaving;
-  assign full_o = ~|free;
+  logic [  CountW-1:0] occupied;
+  logic [NumSlots-1:0] write_slot;
 
   always_comb begin
-    first_free = '0;
-    for (int i = NumEntries - 1; i >= 0; i--) begin
-      if (free[i]) begin
-        first_free    = '0;
-        first_free[i] = 1'b1;
+    occupied = '0;
+    for (int i = 0; i < NumSlots; i++) begin
+      occupied = occupied + CountW'(valid_q[i]);
+    end
+  end
+
+  assign full_o = occupied == CountW'(NumEntries) && !(|leaving);
+
+  always_comb begin
+    write_slot = '0;
+    for (int i = NumSlots - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        write_slot    = '0;
+        write_slot[i] = 1'b1;
       end
     end
   end
 
-  assign insert_sel = full_o ? victim_sel : first_free;
-
   // MERGE
   // A merge into an entry that leaves in the same cycle is dropped with it.
-  logic [NumEntries-1:0] merge_sel;
+  logic [NumSlots-1:0] merge_sel;
 
   always_comb begin
-    for (int i = 0; i < NumEntries; i++) begin
-      merge_sel[i] = merge_i && hit_o[i] && !leaving[i] && cand_conf_i > conf_q[i];
+    for (int i = 0; i < NumSlots; i++) begin
+      merge_sel[i] = merge_i && hit[i] && !leaving[i] && cand_conf_i > conf_q[i];
     end
   end
 
   // VALID BITS AND ORDER
+  logic [NumSlots-1:0] replaced;
+
+  assign replaced = (insert_i && full_o) ? victim_sel : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -185,16 +200,16 @@ module apf_pending
     end else if (flush_i) begin
       valid_q <= '0;
     end else begin
-      for (int i = 0; i < NumEntries; i++) begin
-        if (insert_i && insert_sel[i]) begin
+      for (int i = 0; i < NumSlots; i++) begin
+        if (insert_i && write_slot[i]) begin
           valid_q[i] <= 1'b1;
-        end else if (leaving[i]) begin
+        end else if (leaving[i] || replaced[i]) begin
           valid_q[i] <= 1'b0;
         end
       end
-      for (int i = 0; i < NumEntries; i++) begin
-        if (insert_i && insert_sel[i]) begin
-          for (int j = 0; j < NumEntries; j++) begin
+      for (int i = 0; i < NumSlots; i++) begin
+        if (write_slot[i]) begin
+          for (int j = 0; j < NumSlots; j++) begin
             older_q[i][j] <= 1'b0;
             if (j != i) begin
               older_q[j][i] <= 1'b1;
@@ -205,23 +220,23 @@ module apf_pending
     end
   end
 
-  // ENTRY DATA
+  // SLOT DATA
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumEntries; i++) begin
-      if (insert_i && insert_sel[i]) begin
-        line_q[i]   <= cand_line_i;
-        conf_q[i]   <= cand_conf_i;
-        fill_q[i]   <= cand_fill_i;
-        source_q[i] <= cand_source_i;
-        age_q[i]    <= '0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if (write_slot[i]) begin
+        line_q[i]     <= cand_line_i;
+        conf_q[i]     <= cand_conf_i;
+        fill_q[i]     <= cand_fill_i;
+        source_q[i]   <= cand_source_i;
+        next_age_q[i] <= AgeW'(1);
       end else begin
         if (merge_sel[i]) begin
           conf_q[i]   <= cand_conf_i;
           fill_q[i]   <= cand_fill_i;
           source_q[i] <= cand_source_i;
         end
-        if (tick_i && age_q[i] != '1) begin
-          age_q[i] <= age_q[i] + AgeW'(1);
+        if (tick_i && next_age_q[i] != '1) begin
+          next_age_q[i] <= next_age_q[i] + AgeW'(1);
         end
       end
     end
@@ -230,7 +245,10 @@ module apf_pending
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_lines_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
+
+  a_spare_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupied <= CountW'(NumEntries));
 
   a_head_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_o |-> $onehot(head_sel));
@@ -249,20 +267,20 @@ module apf_pending
                    insert_i && full_o |-> cand_conf_i > victim_conf_o);
 
   a_insert_new_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_i |-> hit_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_i |-> !hit_o);
 
   // Residence bound: an entry leaves at the latest after TickCycles times the
   // largest age limit in force since it was written.
-  logic [NumEntries-1:0][AgeW+TickW:0] wait_q;
-  logic [NumEntries-1:0][AgeW-1:0] limit_max_q;
+  logic [NumSlots-1:0][AgeW+TickW:0] wait_q;
+  logic [NumSlots-1:0][AgeW-1:0] limit_max_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q      <= '0;
       limit_max_q <= '0;
     end else begin
-      for (int i = 0; i < NumEntries; i++) begin
-        if (insert_i && insert_sel[i] && !flush_i) begin
+      for (int i = 0; i < NumSlots; i++) begin
+        if (insert_i && write_slot[i] && !flush_i) begin
           wait_q[i]      <= '0;
           limit_max_q[i] <= age_limit_i;
         end else begin
@@ -275,7 +293,7 @@ module apf_pending
     end
   end
 
-  for (genvar i = 0; i < NumEntries; i++) begin : g_bound
+  for (genvar i = 0; i < NumSlots; i++) begin : g_bound
     a_residence_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      valid_q[i] |-> 32'(wait_q[i]) < TickCycles * 32'(limit_max_q[i]));
