@@ -298,10 +298,12 @@ module apf_issue
   logic [LlcCountW-1:0] sample_mask;
   logic sampled;
 
-  assign load_line       = pop ? head_line : pick_q.line;
-  assign load_conf       = pop ? head_conf : pick_q.conf;
-  assign load_source     = pop ? head_source : pick_q.source;
-  assign load_fill_asked = pop ? head_fill : pick_q.fill;
+  // A load pops exactly when the queue has a head, so the head valid bit
+  // selects the load data and issue_ready_i stays out of the data path.
+  assign load_line       = head_valid ? head_line : pick_q.line;
+  assign load_conf       = head_valid ? head_conf : pick_q.conf;
+  assign load_source     = head_valid ? head_source : pick_q.source;
+  assign load_fill_asked = head_valid ? head_fill : pick_q.fill;
 
   assign sample_mask     = ~({LlcCountW{1'b1}} << settings_i.llc_sample);
   assign sampled         = settings_i.llc_sample != '0 && (llc_count_q & sample_mask) == '0;
@@ -453,6 +455,9 @@ module apf_issue
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop && bypass));
+
+  a_pop_with_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> pop == head_valid);
 
   a_events_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({events_o, issue_valid_o}));
