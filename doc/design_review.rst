@@ -159,3 +159,87 @@ Findings
      - The L2 keeps issue ready low after the block's reset until every
        earlier prefetch has finished.
      - ``rev4_reset_hold``, ``reset_mid_traffic``
+
+Review of the spatial and correlation engines
+---------------------------------------------
+
+Adding the spatial and correlation engines changed the architecture in four
+places: accesses that the stride engine already prefetches stay away from the
+other engines (the covered rule), the spatial and correlation tables sit in
+one-port SRAM with a sweep after reset and flush, every engine is enabled at
+reset, and the last epoch's counts are readable. The changed specification got
+the same review, by a reviewer who had only the requirements and the plan.
+Every fix is in doc/interface.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N-1
+     - 256-byte records at random addresses, each copied in 8-byte steps.
+       The stride engine confirms on the third line of a record, so a rule
+       that keeps covered accesses from every other engine leaves the spatial
+       engine a footprint of two lines, and coverage falls when the stride
+       engine is switched on.
+     - medium
+     - Covered accesses reach the spatial engine as footprint updates. They
+       set a bit in a generation that holds their region and never
+       allocate, end a generation or trigger.
+     - ``rev_record_copy``, ``unit-spatial``
+   * - N-2
+     - Region mode 4 KiB and a column walk at a 4 KiB pitch. The stride
+       engine confirms a stride of 4,096, every access is covered, every
+       candidate leaves the page and is dropped, and the correlation engine
+       never sees the accesses it could cover.
+     - medium
+     - An access is covered only while the magnitude of the stride is less
+       than its region size.
+     - ``rev_page_stride``, ``unit-stride``
+   * - N-3
+     - The spatial exit rule could be read two ways for a pair whose first
+       access sets a bit and whose second allocates, which moves the
+       pattern read by a cycle and changes which write a full buffer drops.
+     - medium
+     - One rule with its exit cycle. The second access leaves with the first
+       only in the same region (or while the engine is disabled or swept),
+       so the pop does not wait for the table compare, and an access is
+       applied two cycles after it leaves.
+     - ``rev_spatial_pairs``, ``unit-spatial``
+   * - N-4
+     - Sweep drops and pattern write drops happen when an access leaves its
+       FIFO, up to 16 cycles after its port cycle, so the counter rule
+       (every event at least 5 cycles old is counted) fails.
+     - low
+     - The counter rule takes the FIFO exit cycle as the event cycle of
+       those two drops.
+     - ``rev_sweep_flood``
+   * - N-5
+     - No update cycle is given for ``LEVELS`` and the epoch registers, so a
+       read just after an epoch end has no expected value, and software can
+       mix two epochs.
+     - low
+     - A read within 8 cycles after the boundary may return either value.
+       Software brackets its reads with two reads of the epochs counter.
+     - ``rev_epoch_read``
+   * - N-6
+     - A disable one cycle after a spatial allocation or a correlation
+       prediction leaves open whether the burst issues, and whether the
+       tables, the write buffer and the history survive.
+     - low
+     - Tables, the draining write buffer and the history are kept.
+       Candidates of an access that left its FIFO within 8 cycles before the
+       disable may be issued or lost.
+     - ``rev_disable_midop``
+   * - N-7
+     - Every allocation needs a read and a write on the one SRAM port, and
+       writes drain only in cycles without a read, so a phase of new regions
+       at one allocation a cycle drops most generation writes.
+     - low
+     - Stated as a limit of the engine (lossless up to one allocation every
+       two cycles on average). No change.
+     - ``rev_buffer_rate``, ``spatial_buffer_full``
