@@ -285,6 +285,86 @@ line) and helpers.
    * - ``rev3_region_size``
      - Small-page accesses next to a live 2 MiB tracker stay within their page
 
+Register, range and all-engine tests
+------------------------------------
+
+These tests drive the block through APB and the ports only, and the model is the reference for
+every request and every register read. They share a port monitor and helpers in
+``regs_common.svh`` (requests and feedback events by source, tokens still waiting for a fill
+done, the lines presented in each cycle, the mixed load for all four engines) and the engine
+phases in ``range_common.svh``. Tests that need the spatial or correlation engine wait until
+``STATUS`` shows the table sweep finished, because the sweep drops their accesses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``regs_reset``
+     - Every register, counter and epoch register at its reset value after power-up and after
+       a reset in the middle of traffic with every register changed, ``STATUS`` with the sweep
+       bit alone
+   * - ``regs_fields``
+     - Every field at both ends of its range and one past each end (``PSLVERR``, register
+       unchanged), accuracy low above accuracy high, reserved bits, every word of the 4 KiB map
+       (unmapped words fail both ways and read zero, read-only words refuse writes, every
+       mapped word fails at ``PADDR[1:0]`` of 1 to 3), every ``PSTRB`` other than ``4'b1111`` on
+       every writable register, every ``PPROT`` value
+   * - ``regs_latency``
+     - A stride row rewritten from distance 8 to 1 during a sweep of one access a cycle. The
+       access of the write cycle must use the new row and the access of the cycle before the
+       old one, checked from the issued lines and their cycles
+   * - ``regs_counter_clear``
+     - Counter clears during the mixed load, then in a quiet block: every counter reads zero,
+       the epoch registers and ``LEVELS`` keep their values, and counting restarts
+   * - ``regs_counter_saturation``
+     - The demand access counter preloaded to ``0xFFFFFFF0`` by a hierarchical ``force`` and
+       ``release`` on its state, and the model's counter by ``apf_model_counter_preload``, then
+       held at ``0xFFFFFFFF`` and cleared. The build must name the state with
+       ``+define+APF_TB_DEMAND_COUNTER=<path>`` and the model must define
+       ``APF_MODEL_COUNTER_PRELOAD``, otherwise the test fails
+   * - ``regs_status_sweep``
+     - ``STATUS`` bit 8 read across the sweep after reset, after a flush and after a flush
+       inside that sweep (cycles 0 to 4,095 of each), with reads packed around each end.
+       Accesses during the sweep after reset are all counted as intake drops of the spatial and
+       correlation engines and issue nothing
+   * - ``range_stride``, ``range_stream``, ``range_spatial``, ``range_corr``
+     - One engine alone in exact mode with distance 1 and 64, degree 1 and 8, 4 KiB pages,
+       2 MiB regions and region mode 4 KiB, static and adaptive, then the engine off with the
+       other three on (it must issue nothing)
+   * - ``range_epoch``
+     - Epochs of 1,024 and 65,536 accesses, the epochs counter against the demand accesses,
+       ``LEVELS`` and the epoch registers after every boundary
+   * - ``range_levels``
+     - Every engine adaptive with distinct level rows, driven to level 0 by thresholds of 255
+       and one sample, to level 4 by thresholds of 0 against a slow memory, and back to 0 by
+       mesh ceilings of 0, with ``LEVELS`` and the epoch registers after every epoch
+   * - ``range_thresholds``
+     - The L2-fill threshold, LLC sampling, cap, age limit, timeout, minimum samples, level-0
+       shift, pollution clear interval, mesh ceilings, confidence threshold, stream window and
+       confirmations at their ends, two epochs of the mixed load each. Threshold 3 without LLC
+       sampling must send every request below confidence 3 to the LLC, threshold 0 with L2
+       rows none, and a timeout of one tick must set the status bit
+   * - ``adaptive_two``
+     - Stride and spatial engines adaptive, stream and correlation static, over ten epochs
+       alternately used and useless. ``LEVELS`` is compared with the model after every epoch,
+       static engines must keep level 2 and both adaptive engines must move
+   * - ``evicted_entry``
+     - Feedback for a line whose table entry was evicted. For each engine alone: slow last
+       requests, then a replaced stride entry, reused stream trackers, ended spatial
+       generations or overwritten successor entries, then a late merge, a first use and an
+       evicted unused line. ``STATUS`` must count every request still waiting for its fill
+       done, the usage counters must match the port by source, and exact mode checks the
+       later candidates
+   * - ``perf_all_engines``
+     - The coverage, accuracy and timeliness targets in the reset configuration (every engine
+       enabled) on unit stride and on struct strides of 24, 48, 80, 96 and 160 bytes, 2 MiB
+       pages, with the requests taken from each engine
+   * - ``perf_random_lines``, ``perf_random_runs``
+     - Uniform random lines and random short runs with every engine enabled. Requests must be
+       below 10% of demand accesses from the third epoch, and the requests of each engine in
+       the first epoch are printed
+
 Writing a test
 --------------
 

@@ -18,18 +18,19 @@ package apf_tb_pkg;
   localparam int unsigned RegStream = 'h034;
 
   localparam int unsigned IdValue = 'h41504601;
-  localparam int unsigned EnginesBuiltMask = 'h3;
+  localparam int unsigned EnginesBuiltMask = 'hF;
 
   localparam int unsigned CmdFlush = 'h1;
   localparam int unsigned CmdClearCounters = 'h2;
   localparam int unsigned CmdClearTimeout = 'h4;
 
   localparam int unsigned StatusInflightMask = 'h3F;
+  localparam int unsigned StatusSweepBit = 8;
   localparam int unsigned StatusTimeoutBit = 9;
 
   // reset values
-  localparam int unsigned CtrlReset = 'h00000313;
-  localparam int unsigned LevelsReset = 'h00000022;
+  localparam int unsigned CtrlReset = 'h00000FF3;
+  localparam int unsigned LevelsReset = 'h00002222;
   localparam int unsigned IssueReset = 'h00004130;
   localparam int unsigned AgeReset = 'h01000020;
   localparam int unsigned EpochReset = 'h00001000;
@@ -41,7 +42,7 @@ package apf_tb_pkg;
   localparam int unsigned RowStaticReset = 'h00010410;
 
   localparam int unsigned NumEngCounters = 9;
-  localparam int unsigned NumGlobalCounters = 7;
+  localparam int unsigned NumGlobalCounters = 8;
 
   // engine counter offsets within the engine block
   localparam int unsigned CntIssued = 'h00;
@@ -62,6 +63,19 @@ package apf_tb_pkg;
   localparam int unsigned CntTimeout = 'h310;
   localparam int unsigned CntQueueAgeOut = 'h314;
   localparam int unsigned CntEpoch = 'h318;
+  localparam int unsigned CntPatternWriteDrop = 'h31C;
+
+  // epoch registers, offsets within the engine block and the global ones
+  localparam int unsigned EpIssued = 'h0;
+  localparam int unsigned EpUseful = 'h4;
+  localparam int unsigned EpLate = 'h8;
+  localparam int unsigned EpUseless = 'hC;
+  localparam int unsigned NumEpEngRegs = 4;
+  localparam int unsigned RegEpMiss = 'h440;
+  localparam int unsigned RegEpPoll = 'h444;
+  localparam int unsigned RegEpMesh = 'h448;
+  localparam int unsigned EpCountMask = 'hFF_FFFF;
+  localparam int unsigned EpMeshMask = 'h3;
 
   function automatic bit engine_built(int unsigned engine);
     return ((EnginesBuiltMask >> engine) & 1) != 0;
@@ -92,6 +106,10 @@ package apf_tb_pkg;
     return 'h200 + 'h40 * engine + offset;
   endfunction
 
+  function automatic int unsigned reg_epoch(int unsigned engine, int unsigned offset);
+    return 'h400 + 'h10 * engine + offset;
+  endfunction
+
   function automatic int unsigned row_reset(int unsigned level);
     int unsigned degree[5] = '{1, 2, 4, 6, 8};
     return row(4 << level, degree[level], 1);
@@ -113,6 +131,7 @@ package apf_tb_pkg;
 
   // HEADER CHECK
   import "DPI-C" function int unsigned apf_tb_header_value(input int index);
+  import "DPI-C" function string apf_tb_header_name(input int index);
 
   function automatic string regs_mirror_check();
     int unsigned mirror[$];
@@ -126,11 +145,17 @@ package apf_tb_pkg;
                age_value(32, 256), CmdFlush, CmdClearCounters, CmdClearTimeout,
                StatusInflightMask, 1 << StatusTimeoutBit, cnt_eng(0, CntBurstAgeOut),
                cnt_eng(0, CntQueueFullDrop), cnt_eng(0, CntBurstDrop), RegStream, StreamReset,
-               stream_value(64, 3)};
+               stream_value(64, 3), LevelsReset, NumGlobalCounters, CntPatternWriteDrop,
+               1 << StatusSweepBit, RegEpMiss, RegEpPoll, RegEpMesh, EpCountMask, EpMeshMask};
+    for (int engine = 0; engine < 4; engine++)
+      mirror = {mirror, cnt_eng(engine, CntIntakeDrop), reg_eng_static(engine),
+                reg_eng_level(engine, 4), reg_epoch(engine, EpIssued),
+                reg_epoch(engine, EpUseful), reg_epoch(engine, EpLate),
+                reg_epoch(engine, EpUseless)};
     foreach (mirror[i]) begin
       if (mirror[i] != apf_tb_header_value(i))
-        return $sformatf("register mirror entry %0d is 0x%0h, header has 0x%0h", i, mirror[i],
-                         apf_tb_header_value(i));
+        return $sformatf("register mirror entry %0d (%s) is 0x%0h, header has 0x%0h", i,
+                         apf_tb_header_name(i), mirror[i], apf_tb_header_value(i));
     end
     if (apf_tb_header_value(mirror.size()) != 32'hFFFF_FFFF)
       return "register mirror and header check list differ in length";

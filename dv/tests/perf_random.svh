@@ -18,6 +18,15 @@ task automatic perf_epoch_rates(input int epochs, input int length, output real 
   end
 endtask
 
+// Requests taken from each engine in the first epoch
+function automatic string perf_first_epoch_engines();
+  string text = "";
+  if (perf_epochs.size() == 0) return " no epoch ended";
+  for (int engine = 0; engine < NumEngines; engine++)
+    text = {text, $sformatf(" %s %0d", regs_engine_name(engine), perf_epochs[0].taken[engine])};
+  return text;
+endfunction
+
 function automatic string perf_rate_list(real rates[], real accuracy[], int levels[]);
   string text = "";
   foreach (rates[i])
@@ -45,6 +54,8 @@ task automatic test_perf_random_lines();
   perf_epoch_rates(Epochs, EpochLength, rates, accuracy, levels);
   $display("figure: perf_random_lines issued per demand access:%s",
            perf_rate_list(rates, accuracy, levels));
+  $display("figure: perf_random_lines taken in epoch 1 by engine:%s", perf_first_epoch_engines());
+  if (CtrlReset != regs_ctrl('hF, 'hF)) test_fail("the reset configuration does not enable every engine");
 
   for (int epoch = 3; epoch <= Epochs; epoch++)
     if (rates[epoch-1] >= 0.10)
@@ -80,6 +91,8 @@ task automatic test_perf_random_runs();
   $display("figure: perf_random_runs issued per demand access:%s",
            perf_rate_list(rates, accuracy, levels));
   $display("figure: perf_random_runs per engine:%s", perf_epoch_text());
+  $display("figure: perf_random_runs taken in epoch 1 by engine:%s", perf_first_epoch_engines());
+  if (CtrlReset != regs_ctrl('hF, 'hF)) test_fail("the reset configuration does not enable every engine");
 
   // Later epochs are figures only. At level 0 these runs are about half accurate, and an
   // epoch that reaches the high accuracy threshold climbs back to level 1 by the level-0 rule.

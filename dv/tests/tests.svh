@@ -47,6 +47,22 @@
 `include "dr4_scattered_hits.svh"
 `include "rev3_region_size.svh"
 `include "perf_all_engines.svh"
+`include "regs_common.svh"
+`include "range_common.svh"
+`include "regs_reset.svh"
+`include "regs_fields.svh"
+`include "regs_latency.svh"
+`include "regs_counters.svh"
+`include "regs_status_sweep.svh"
+`include "range_stride.svh"
+`include "range_stream.svh"
+`include "range_spatial.svh"
+`include "range_corr.svh"
+`include "range_epoch.svh"
+`include "range_levels.svh"
+`include "range_thresholds.svh"
+`include "adaptive_two.svh"
+`include "evicted_entry.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -99,6 +115,21 @@ task automatic run_test(input string name);
     "dr4_two_streams": test_dr4_two_streams();
     "dr4_scattered_hits": test_dr4_scattered_hits();
     "rev3_region_size": test_rev3_region_size();
+    "regs_reset": test_regs_reset();
+    "regs_fields": test_regs_fields();
+    "regs_latency": test_regs_latency();
+    "regs_counter_clear": test_regs_counter_clear();
+    "regs_counter_saturation": test_regs_counter_saturation();
+    "regs_status_sweep": test_regs_status_sweep();
+    "range_stride": test_range_stride();
+    "range_stream": test_range_stream();
+    "range_spatial": test_range_spatial();
+    "range_corr": test_range_corr();
+    "range_epoch": test_range_epoch();
+    "range_levels": test_range_levels();
+    "range_thresholds": test_range_thresholds();
+    "adaptive_two": test_adaptive_two();
+    "evicted_entry": test_evicted_entry();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,3 @@
+task automatic test_range_corr();
+  range_engine(EngCorr);
+endtask

@@ -1,0 +1,3 @@
+task automatic test_range_spatial();
+  range_engine(EngSpatial);
+endtask

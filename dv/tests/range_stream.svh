@@ -1,0 +1,3 @@
+task automatic test_range_stream();
+  range_engine(EngStream);
+endtask

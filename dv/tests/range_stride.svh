@@ -1,0 +1,3 @@
+task automatic test_range_stride();
+  range_engine(EngStride);
+endtask
