@@ -32,8 +32,8 @@ task automatic range_stimulus(input int engine, input int phase, input bit large
                          PaW'(phase) * 52'h1000_0000;
   logic [LineW-1:0] lines[$];
   case (engine)
-    EngStride: regs_stride_traffic(64'h8000_9000 + 64'(64 * phase), base, 120, large_page, 6);
-    EngStream: regs_stream_traffic(base, 120, large_page, 6, phase % 2);
+    EngStride: regs_stride_traffic(64'h8000_9000 + 64'(64 * phase), base, 120, large_page, 10);
+    EngStream: regs_stream_traffic(base, 120, large_page, 10, phase % 2);
     EngSpatial: regs_spatial_traffic(64'h8000_9800, base, 100, large_page, 3);
     default: begin
       regs_corr_lines(48, 16 * phase + 3, lines);
