@@ -77,6 +77,13 @@ package apf_tb_pkg;
   localparam int unsigned EpCountMask = 'hFF_FFFF;
   localparam int unsigned EpMeshMask = 'h3;
 
+  // names used by apb_errors
+  localparam int unsigned CntPatternDrop = CntPatternWriteDrop;
+  localparam int unsigned EpEngineBase = 'h400;
+  localparam int unsigned EpMiss = RegEpMiss;
+  localparam int unsigned EpPoll = RegEpPoll;
+  localparam int unsigned EpMesh = RegEpMesh;
+
   function automatic bit engine_built(int unsigned engine);
     return ((EnginesBuiltMask >> engine) & 1) != 0;
   endfunction
