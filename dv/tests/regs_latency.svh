@@ -23,7 +23,8 @@ task automatic test_regs_latency();
       direct_access(64'h8000_D000 + 64'(16 * trial), base + PaW'(128 * i), 1);
       direct_gap(0);
       direct_access(64'h8000_D000 + 64'(16 * trial), base + PaW'(128 * i + 64), 1);
-      direct_gap(2);
+      // the first trigger's burst of 8 drains before the single-line bursts queue behind it
+      direct_gap(i == 1 ? 12 : 2);
     end
     wait_cycles(120 + rng.range(0, 3));
     reg_write(reg_eng_static(EngStride), row(1, 1, 1));
