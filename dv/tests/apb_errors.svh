@@ -45,7 +45,12 @@ task automatic test_apb_errors();
   expect_read(RegHwcfg, EnginesBuiltMask, 0);
   expect_read(RegCtrl, CtrlReset, 0);
   expect_read(RegCmd, 0, 0);
-  expect_read(RegStatus, 0, 0);
+  // The table sweep may still run, so the model checks STATUS
+  begin
+    logic [31:0] status;
+    reg_read(RegStatus, status);
+    if ((status & ~(1 << StatusSweepBit)) != 0) test_fail($sformatf("STATUS 0x%08h", status));
+  end
   expect_read(RegLevels, LevelsReset, 0);
   expect_read(RegIssue, IssueReset, 0);
   expect_read(RegAge, AgeReset, 0);
@@ -99,7 +104,12 @@ task automatic test_apb_errors();
   expect_read(RegId, IdValue, 0);
   expect_read(RegHwcfg, EnginesBuiltMask, 0);
   expect_read(RegLevels, LevelsReset, 0);
-  expect_read(RegStatus, 0, 0);
+  // The table sweep may still run, so the model checks STATUS
+  begin
+    logic [31:0] status;
+    reg_read(RegStatus, status);
+    if ((status & ~(1 << StatusSweepBit)) != 0) test_fail($sformatf("STATUS 0x%08h", status));
+  end
 
   // PARTIAL WRITES
   for (int strb = 0; strb < 15; strb++) expect_write(RegIssue, issue_value(20, 2, 3), 1, 4'(strb));
