@@ -394,8 +394,9 @@ The engine takes accesses from its intake FIFO in order, up to two a cycle.
 The oldest access leaves in every cycle in which the FIFO is not empty. The
 second oldest leaves with it when both lie in one region, and also whenever
 the engine is disabled or its sweep runs, and otherwise it waits for the next
-cycle. At most the first access of a cycle allocates, because the second is
-in the region that the first found or allocated. An access presented in port
+cycle. At most one access of a cycle allocates, because the second is in the
+region that the first found or allocated, or the first is covered and found
+nothing. An access presented in port
 cycle ``p`` leaves in cycle ``c = max(p + 4, c' + d)``, where ``c'`` is the
 cycle in which the access ahead of it left, and ``d`` is 0 when that access was
 the first of its cycle and the two may leave together, and 1 otherwise. It uses
@@ -421,6 +422,12 @@ these timings, where ``a`` is the apply cycle of an allocation:
   written to the SRAM and leaves the buffer at the end of that cycle.
 * A read returns the newest buffered write with the same index, and otherwise
   the SRAM's entry.
+
+A trigger's candidates come due at the end of cycle ``c + 6`` for an access
+that left the FIFO in cycle ``c``, when the burst enters the burst FIFO. The
+level-0 sample counter moves in cycle ``c + 5``. A flush in cycles ``c + 3`` to
+``c + 5`` ends the trigger without moving the counter, and a flush in cycle
+``c + 6`` loses the burst after the counter has moved.
 
 The buffer timing is a function of the access sequence, so a dropped write is
 predicted exactly by a model that keeps the same buffer. Writes drain only in
