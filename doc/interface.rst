@@ -351,29 +351,43 @@ lies in region ``L[45:5]`` at offset ``o = L[4:0]``.
 
 The active generation table holds 64 entries, each with a valid bit, a region,
 the trigger's PC hash ``h`` (the 16-bit hash of the stride section), the
-trigger offset ``t`` and a 32-bit footprint. Replacement is LRU over the 64
+trigger offset ``t``, a 32-bit footprint and the prior pattern (the pattern
+that the allocation read, with a bit that says whether the read matched). Replacement is LRU over the 64
 entries, and every access that matches or allocates an entry makes it the most
 recently used. Reset and flush clear every valid bit.
 
-The pattern history table has 2,048 entries of 39 bits (valid, a 6-bit tag and
-a 32-bit pattern) in a one-port SRAM. Its index and tag come from the trigger's
-PC hash and offset::
+The pattern history table has 2,048 entries of 39 bits (valid, confirmed, a
+5-bit tag and a 32-bit pattern) in a one-port SRAM. Its index and tag come from
+the trigger's PC hash and offset::
 
     index = {h[5:0], t}          # 11 bits
-    tag   = h[11:6]
+    tag   = h[10:6]
 
 Each access with line ``L`` is applied in FIFO order::
 
     if an entry holds region(L):  set footprint bit o; done
     entry = lowest invalid entry, else the LRU entry
-    if entry is valid:            write {1, tag, footprint} of the entry at its own index
+    if entry is valid:            end its generation (below)
     entry = {1, region(L), h, t = o, footprint = bit o}
     read the pattern history table at index(h, o)
-    if the read entry is valid and its tag matches: trigger with its pattern
+    prior = the read pattern when the read entry is valid and its tag matches,
+            else no prior pattern
+    if the read entry is valid, confirmed and its tag matches:
+                                  trigger with its pattern
+
+    end a generation:
+        confirmed = the entry has a prior pattern and
+                    (footprint & prior & ~bit t) != 0
+        write {1, confirmed, tag, footprint} of the entry at its own index
 
 A generation therefore ends only when its entry is replaced, because the block
 never sees the L2's demand evictions. The read of an allocation sees every
-earlier write, including the one made by its own replacement.
+earlier write, including the one made by its own replacement. A pattern is
+replayed only after two generations of one trigger shared a line besides the
+trigger. A footprint seen once, as a program that touches random lines leaves
+behind, is stored but never replayed, which keeps the engine accurate while
+the throttle has yet to act. A steady loop pays one more generation of
+learning.
 
 A trigger proposes the lines of the region whose pattern bit is set, other than
 the trigger's own offset ``t``, within distance ``D`` lines of the trigger and
