@@ -351,29 +351,43 @@ lies in region ``L[45:5]`` at offset ``o = L[4:0]``.
 
 The active generation table holds 64 entries, each with a valid bit, a region,
 the trigger's PC hash ``h`` (the 16-bit hash of the stride section), the
-trigger offset ``t`` and a 32-bit footprint. Replacement is LRU over the 64
+trigger offset ``t``, a 32-bit footprint and the prior pattern (the pattern
+that the allocation read, with a bit that says whether the read matched). Replacement is LRU over the 64
 entries, and every access that matches or allocates an entry makes it the most
 recently used. Reset and flush clear every valid bit.
 
-The pattern history table has 2,048 entries of 39 bits (valid, a 6-bit tag and
-a 32-bit pattern) in a one-port SRAM. Its index and tag come from the trigger's
-PC hash and offset::
+The pattern history table has 2,048 entries of 39 bits (valid, confirmed, a
+5-bit tag and a 32-bit pattern) in a one-port SRAM. Its index and tag come from
+the trigger's PC hash and offset::
 
     index = {h[5:0], t}          # 11 bits
-    tag   = h[11:6]
+    tag   = h[10:6]
 
 Each access with line ``L`` is applied in FIFO order::
 
     if an entry holds region(L):  set footprint bit o; done
     entry = lowest invalid entry, else the LRU entry
-    if entry is valid:            write {1, tag, footprint} of the entry at its own index
+    if entry is valid:            end its generation (below)
     entry = {1, region(L), h, t = o, footprint = bit o}
     read the pattern history table at index(h, o)
-    if the read entry is valid and its tag matches: trigger with its pattern
+    prior = the read pattern when the read entry is valid and its tag matches,
+            else no prior pattern
+    if the read entry is valid, confirmed and its tag matches:
+                                  trigger with its pattern
+
+    end a generation:
+        confirmed = the entry has a prior pattern and
+                    (footprint & prior & ~bit t) != 0
+        write {1, confirmed, tag, footprint} of the entry at its own index
 
 A generation therefore ends only when its entry is replaced, because the block
 never sees the L2's demand evictions. The read of an allocation sees every
-earlier write, including the one made by its own replacement.
+earlier write, including the one made by its own replacement. A pattern is
+replayed only after two generations of one trigger shared a line besides the
+trigger. A footprint seen once, as a program that touches random lines leaves
+behind, is stored but never replayed, which keeps the engine accurate while
+the throttle has yet to act. A steady loop pays one more generation of
+learning.
 
 A trigger proposes the lines of the region whose pattern bit is set, other than
 the trigger's own offset ``t``, within distance ``D`` lines of the trigger and
@@ -394,8 +408,9 @@ The engine takes accesses from its intake FIFO in order, up to two a cycle.
 The oldest access leaves in every cycle in which the FIFO is not empty. The
 second oldest leaves with it when both lie in one region, and also whenever
 the engine is disabled or its sweep runs, and otherwise it waits for the next
-cycle. At most the first access of a cycle allocates, because the second is
-in the region that the first found or allocated. An access presented in port
+cycle. At most one access of a cycle allocates, because the second is in the
+region that the first found or allocated, or the first is covered and found
+nothing. An access presented in port
 cycle ``p`` leaves in cycle ``c = max(p + 4, c' + d)``, where ``c'`` is the
 cycle in which the access ahead of it left, and ``d`` is 0 when that access was
 the first of its cycle and the two may leave together, and 1 otherwise. It uses
@@ -421,6 +436,12 @@ these timings, where ``a`` is the apply cycle of an allocation:
   written to the SRAM and leaves the buffer at the end of that cycle.
 * A read returns the newest buffered write with the same index, and otherwise
   the SRAM's entry.
+
+A trigger's candidates come due at the end of cycle ``c + 6`` for an access
+that left the FIFO in cycle ``c``, when the burst enters the burst FIFO. The
+level-0 sample counter moves in cycle ``c + 5``. A flush in cycles ``c + 3`` to
+``c + 5`` ends the trigger without moving the counter, and a flush in cycle
+``c + 6`` loses the burst after the counter has moved.
 
 The buffer timing is a function of the access sequence, so a dropped write is
 predicted exactly by a model that keeps the same buffer. Writes drain only in
