@@ -55,7 +55,7 @@ package apf_pkg;
   // SPATIAL AND CORRELATION
   localparam int unsigned RegionLines = 32;  // 2 KiB spatial regions
   localparam int unsigned RegionOffW = 5;
-  localparam int unsigned PatternTagW = 6;
+  localparam int unsigned PatternTagW = 5;
   localparam int unsigned CorrTagW = 12;
   localparam logic [ConfW-1:0] SpatialConf = 2'd2;
   localparam logic [ConfW-1:0] CorrConf = 2'd1;

@@ -44,7 +44,8 @@ module apf_spatial
   localparam int unsigned BufferDepth = Cfg.PatternBuffer;
   localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
   localparam int unsigned HashKeptW = 6 + PatternTagW;  // index and tag bits of the PC hash
-  localparam int unsigned WordW = 1 + PatternTagW + RegionLines;
+  localparam int unsigned WordW = 2 + PatternTagW + RegionLines;
+  localparam int unsigned SlotW = $clog2(Regions);
   localparam int unsigned Reach = RegionLines - 1;  // largest distance inside a region
   localparam int unsigned OrderW = 2 * Reach;
   localparam int unsigned LimitW = $clog2(4 * MaxDegree + 1);
@@ -59,12 +60,14 @@ module apf_spatial
 
   typedef struct packed {
     logic                   valid;
+    logic                   confirmed;
     logic [PatternTagW-1:0] tag;
     logic [RegionLines-1:0] pattern;
   } word_t;
 
   typedef struct packed {
     logic [IndexW-1:0]      index;
+    logic                   confirmed;
     logic [PatternTagW-1:0] tag;
     logic [RegionLines-1:0] pattern;
   } write_t;
@@ -118,6 +121,13 @@ module apf_spatial
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [SlotW-1:0] encode(input logic [Regions-1:0] bits);
+    logic [SlotW-1:0] result;
+    result = '0;
+    for (int r = 0; r < Regions; r++) if (bits[r]) result = result | SlotW'(r);
+    return result;
+  endfunction
+
   function automatic logic [IndexW-1:0] index_of(input logic [5:0] hash,
                                                  input logic [RegionOffW-1:0] offset);
     logic [6+RegionOffW-1:0] full_index;
@@ -149,6 +159,7 @@ module apf_spatial
   logic [Regions-1:0] valid_q;
   generation_t [Regions-1:0] generation_q;
   logic [Regions-1:0][RegionLines-1:0] footprint_q;
+  logic [Regions-1:0][RegionLines-1:0] prior_q;  // matched prior pattern without bit t, else 0
   logic [AgePairs-1:0] older_q;  // bit (a, b) with a < b is set when a was used less recently
 
   // SWEEP STATE
@@ -371,7 +382,13 @@ module apf_spatial
   end
 
   // STAGE 2: REPLACED GENERATION
+  // The confirm of every entry is formed beside the age matrix and picked with the victim.
+  logic [Regions-1:0] shared;
   write_t replaced;
+
+  for (genvar r = 0; r < Regions; r++) begin : g_shared
+    assign shared[r] = |(footprint_q[r] & prior_q[r]);
+  end
 
   always_comb begin : p_replaced
     generation_t picked;
@@ -385,6 +402,7 @@ module apf_spatial
       end
     end
     replaced.index = index_of(picked.hash[5:0], picked.offset);
+    replaced.confirmed = |(oldest & shared);
     replaced.tag = picked.hash[HashKeptW-1:6];
     replaced.pattern = pattern;
   end
@@ -393,6 +411,7 @@ module apf_spatial
   logic valid_s3_q;
   lookup_t lookup_s3_q;
   logic [IndexW-1:0] index_s3_q;
+  logic [SlotW-1:0] slot_s3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage2_control
     if (!rst_ni) begin
@@ -406,6 +425,7 @@ module apf_spatial
     if (alloc) begin
       lookup_s3_q <= pair_s2_q.lookup;
       index_s3_q  <= index_of(pair_s2_q.hash[5:0], pair_s2_q.lookup.line[RegionOffW-1:0]);
+      slot_s3_q   <= encode(full ? oldest : free);
     end
   end
 
@@ -455,8 +475,13 @@ module apf_spatial
     buffer_word = '0;
     for (int b = 0; b < BufferDepth; b++) begin
       if ((BufferCountW'(b) < buffer_count_q) && (buffer_q[b].index == index_s3_q)) begin
-        buffer_hit  = 1'b1;
-        buffer_word = '{valid: 1'b1, tag: buffer_q[b].tag, pattern: buffer_q[b].pattern};
+        buffer_hit = 1'b1;
+        buffer_word = '{
+            valid: 1'b1,
+            confirmed: buffer_q[b].confirmed,
+            tag: buffer_q[b].tag,
+            pattern: buffer_q[b].pattern
+        };
       end
     end
   end
@@ -472,7 +497,12 @@ module apf_spatial
     ram_request = sweeping || read || drain;
     ram_write = sweeping || drain;
     ram_address = buffer_q[0].index;
-    ram_write_word = '{valid: 1'b1, tag: buffer_q[0].tag, pattern: buffer_q[0].pattern};
+    ram_write_word = '{
+        valid: 1'b1,
+        confirmed: buffer_q[0].confirmed,
+        tag: buffer_q[0].tag,
+        pattern: buffer_q[0].pattern
+    };
     if (sweeping) begin
       ram_address = cmd_i.flush ? '0 : sweep_index_q;
       ram_write_word = '0;
@@ -510,6 +540,7 @@ module apf_spatial
   // STAGE 4: READ DATA
   logic valid_s4_q;
   lookup_t lookup_s4_q;
+  logic [SlotW-1:0] slot_s4_q;
   logic buffer_hit_s4_q;
   word_t buffer_word_s4_q;
 
@@ -524,6 +555,7 @@ module apf_spatial
   always_ff @(posedge clk_i) begin : p_stage3_data
     if (read) begin
       lookup_s4_q <= lookup_s3_q;
+      slot_s4_q <= slot_s3_q;
       buffer_hit_s4_q <= buffer_hit;
       buffer_word_s4_q <= buffer_word;
     end
@@ -531,6 +563,7 @@ module apf_spatial
 
   logic valid_s5_q;
   lookup_t lookup_s5_q;
+  logic [SlotW-1:0] slot_s5_q;
   logic buffer_hit_s5_q;
   word_t buffer_word_s5_q;
   word_t ram_word_s5_q;
@@ -546,6 +579,7 @@ module apf_spatial
   always_ff @(posedge clk_i) begin : p_stage4_data
     if (valid_s4_q) begin
       lookup_s5_q <= lookup_s4_q;
+      slot_s5_q <= slot_s4_q;
       buffer_hit_s5_q <= buffer_hit_s4_q;
       buffer_word_s5_q <= buffer_word_s4_q;
       ram_word_s5_q <= ram_read_word;
@@ -554,6 +588,7 @@ module apf_spatial
 
   // STAGE 5: TRIGGER
   word_t word;
+  logic matched;
   logic trigger;
   logic [OrderW-1:0] order;
   logic wants;
@@ -563,7 +598,8 @@ module apf_spatial
   logic [SampleW-1:0] sample_next;
 
   assign word = buffer_hit_s5_q ? buffer_word_s5_q : ram_word_s5_q;
-  assign trigger = valid_s5_q && !cmd_i.flush && word.valid && (word.tag == lookup_s5_q.tag);
+  assign matched = valid_s5_q && !cmd_i.flush && word.valid && (word.tag == lookup_s5_q.tag);
+  assign trigger = matched && word.confirmed;
   assign order = order_of(word.pattern, lookup_s5_q.line[RegionOffW-1:0], lookup_s5_q.distance);
   assign wants = trigger && (order != '0);
 
@@ -581,6 +617,24 @@ module apf_spatial
       sample_q <= '0;
     end else begin
       sample_q <= sample_next;
+    end
+  end
+
+  // STAGE 5: PRIOR PATTERN
+  // The read data reaches the entry three cycles after its allocation. An entry is replaced only
+  // after every other entry was used since, so with four entries or more the prior is in place
+  // before its generation can end. A flush in between clears the entry and stops the capture.
+  logic capture;
+  logic [RegionLines-1:0] trigger_bit;
+  logic [RegionLines-1:0] prior;
+
+  assign capture = valid_s5_q && !cmd_i.flush;
+  assign trigger_bit = RegionLines'(1) << lookup_s5_q.line[RegionOffW-1:0];
+  assign prior = matched ? word.pattern & ~trigger_bit : '0;
+
+  always_ff @(posedge clk_i) begin : p_prior
+    for (int r = 0; r < Regions; r++) begin
+      if (capture && (slot_s5_q == SlotW'(r))) prior_q[r] <= prior;
     end
   end
 
@@ -644,7 +698,7 @@ module apf_spatial
 `ifndef SYNTHESIS
   initial begin
     a_geometry :
-    assert ((Regions >= 2) && (Entries >= 2) && (Entries <= 2048) && ((Entries & (Entries - 1)) == 0)
+    assert ((Regions >= 4) && (Entries >= 2) && (Entries <= 2048) && ((Entries & (Entries - 1)) == 0)
             && (BufferDepth >= 1));
   end
 
@@ -690,6 +744,21 @@ module apf_spatial
 
   a_no_sweep_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_s3_q && sweep_active_q));
+
+  // The victim's prior pattern has been captured.
+  logic [Regions-1:0] capture_due;
+
+  assign capture_due = (valid_s3_q ? Regions'(1) << slot_s3_q : '0)
+      | (valid_s4_q ? Regions'(1) << slot_s4_q : '0) | (valid_s5_q ? Regions'(1) << slot_s5_q : '0);
+
+  a_prior_in_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict |-> (oldest & capture_due) == '0);
+
+  a_capture_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> valid_q[slot_s5_q]);
+
+  a_prior_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> !$isunknown(prior));
 
   a_buffer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

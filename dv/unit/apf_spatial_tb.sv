@@ -9,15 +9,18 @@ module apf_spatial_tb;
   localparam int unsigned LeaveToApply = 2;  // intake pop to table update, in cycles
   localparam int unsigned ReadToSample = 2;  // pattern read to the level-0 sample, in cycles
   localparam int unsigned ReadToPush = 3;  // pattern read to burst push, in cycles
+  localparam int FillerRegion = 10000;
 
   typedef struct {
     int index;
+    bit confirmed;
     int tag;
     logic [RegionLines-1:0] pattern;
   } buffered_t;
 
   typedef struct {
     bit valid;
+    bit confirmed;
     int tag;
     logic [RegionLines-1:0] pattern;
   } word_t;
@@ -144,12 +147,15 @@ module apf_spatial_tb;
   int m_hash[Regions];
   int m_offset[Regions];
   logic [RegionLines-1:0] m_footprint[Regions];
+  bit m_has_prior[Regions];
+  logic [RegionLines-1:0] m_prior[Regions];
   longint unsigned m_used[Regions];
   longint unsigned m_clock;
   word_t m_sram[Entries];
   buffered_t m_buffer[$];
   bit m_read_due;
   lookup_t m_read;
+  int m_read_entry;
   bit m_sweep;
   int m_sweep_index;
   int m_sample;
@@ -166,7 +172,7 @@ module apf_spatial_tb;
       m_valid[r] = 1'b0;
       m_used[r]  = 0;
     end
-    foreach (m_sram[i]) m_sram[i] = '{valid: 1'b0, tag: 0, pattern: '0};
+    foreach (m_sram[i]) m_sram[i] = '{valid: 1'b0, confirmed: 1'b0, tag: 0, pattern: '0};
     m_clock = 0;
     m_buffer.delete();
     m_read_due = 1'b0;
@@ -179,7 +185,7 @@ module apf_spatial_tb;
   endfunction
 
   function automatic int hash_of(input logic [PcW-1:0] pc);
-    return int'(pc_hash(pc)) & 12'hFFF;
+    return int'(pc_hash(pc)) & ((1 << (6 + PatternTagW)) - 1);
   endfunction
 
   function automatic int index_of(input int hash, input int offset);
@@ -251,7 +257,10 @@ module apf_spatial_tb;
     end
     r = choose();
     if (m_valid[r]) begin
-      m_buffer.push_back('{index: index_of(m_hash[r], m_offset[r]), tag: m_hash[r] >> 6,
+      logic [RegionLines-1:0] shared;
+      shared = m_footprint[r] & m_prior[r] & ~(RegionLines'(1) << m_offset[r]);
+      m_buffer.push_back('{index: index_of(m_hash[r], m_offset[r]),
+                         confirmed: m_has_prior[r] && (shared != '0), tag: m_hash[r] >> 6,
                          pattern: m_footprint[r]});
       if (m_buffer.size() > BufferDepth) begin
         void'(m_buffer.pop_front());
@@ -263,22 +272,34 @@ module apf_spatial_tb;
     m_hash[r] = hash_of(access.pc);
     m_offset[r] = offset;
     m_footprint[r] = RegionLines'(1) << offset;
+    m_has_prior[r] = 1'b0;
+    m_prior[r] = '0;
     m_used[r] = ++m_clock;
     m_read = lookup;
+    m_read_entry = r;
     return 1'b1;
   endfunction
 
-  function automatic void model_read(input lookup_t lookup);
+  // The read gives the allocated entry its prior pattern and triggers on a confirmed one.
+  function automatic void model_read(input lookup_t lookup, input int entry);
     word_t word;
     launch_t launch;
     int t;
     word = m_sram[lookup.index];
     foreach (m_buffer[b]) begin
       if (m_buffer[b].index == lookup.index) begin
-        word = '{valid: 1'b1, tag: m_buffer[b].tag, pattern: m_buffer[b].pattern};
+        word = '{
+            valid: 1'b1,
+            confirmed: m_buffer[b].confirmed,
+            tag: m_buffer[b].tag,
+            pattern: m_buffer[b].pattern
+        };
       end
     end
     if (!word.valid || (word.tag != lookup.tag)) return;
+    m_has_prior[entry] = 1'b1;
+    m_prior[entry] = word.pattern;
+    if (!word.confirmed) return;
     t = int'(lookup.line % RegionLines);
     launch.due = cycle + ReadToPush;
     launch.sampled = 1'b0;
@@ -335,15 +356,20 @@ module apf_spatial_tb;
       // Pattern table port
       read_now = m_read_due && !flush;
       if (sweeping) begin
-        m_sram[m_sweep_index] = '{valid: 1'b0, tag: 0, pattern: '0};
+        m_sram[m_sweep_index] = '{valid: 1'b0, confirmed: 1'b0, tag: 0, pattern: '0};
         m_sweep_index++;
         if (m_sweep_index == Entries) m_sweep = 1'b0;
       end else if (read_now) begin
-        model_read(m_read);
+        model_read(m_read, m_read_entry);
       end else if (m_buffer.size() != 0) begin
         buffered_t oldest;
         oldest = m_buffer.pop_front();
-        m_sram[oldest.index] = '{valid: 1'b1, tag: oldest.tag, pattern: oldest.pattern};
+        m_sram[oldest.index] = '{
+            valid: 1'b1,
+            confirmed: oldest.confirmed,
+            tag: oldest.tag,
+            pattern: oldest.pattern
+        };
       end
       m_read_due = 1'b0;
 
@@ -401,9 +427,11 @@ module apf_spatial_tb;
       end
       fire = live && !expired && cand_ready;
       drop = 1'b0;
-      if (fire) begin
+      if (fire) void'(m_burst[0].lines.pop_front());
+
+      // The directed checks see the engine's own candidates.
+      if (cand_valid && cand_ready) begin
         seen.push_back('{cand.line, cand.trigger_line, cand.fill, since_reset});
-        void'(m_burst[0].lines.pop_front());
       end
       if (age_out) age_outs_model++;
       if (events.burst_age_out !== age_out) mismatch("age-out event");
@@ -603,12 +631,27 @@ module apf_spatial_tb;
   endfunction
 
   // Fills the table with filler regions of one PC at offset 0, one per cycle
-  // A gap after each allocation lets the write buffer drain.
+  // A gap after each allocation lets the write buffer drain. The fillers lie apart from the
+  // regions of the tests.
   task automatic fill_table(input int first, input int count, input logic [PcW-1:0] pc);
     for (int r = 0; r < count; r++) begin
-      send(pc, at(first + r, 0));
+      send(pc, at(FillerRegion + first + r, 0));
       idle(1);
     end
+  endtask
+
+  task automatic touch(input logic [PcW-1:0] pc, input int region, input int offsets[$]);
+    foreach (offsets[j]) send(pc, at(region, offsets[j]));
+  endtask
+
+  // Two generations of one trigger in regions r and r + 1, each ended by a table of fillers
+  task automatic learn(input logic [PcW-1:0] pc, input int region, input int offsets[$]);
+    for (int g = 0; g < 2; g++) begin
+      touch(pc, region + g, offsets);
+      fill_table(Regions * g, Regions, PcFiller);
+    end
+    settle();
+    seen.delete();
   endtask
 
   // TESTS
@@ -621,6 +664,7 @@ module apf_spatial_tb;
     int footprint[$];
     int seed;
     int count;
+    logic [PcW-1:0] pc_y;
 
     passed = 0;
     failed = 0;
@@ -640,19 +684,12 @@ module apf_spatial_tb;
     check("reset sweep drops are counted", sweep_drops == 6);
     check("reset sweep drops leave two a cycle", fifo.size() == 0);
 
-    // PC A touches offsets 5, 7, 3, 9 and 20 of one region. Once 64 filler regions have replaced
-    // it, PC A at offset 5 of a new region replays the footprint nearest first, the higher offset
-    // first on equal distance.
+    // PC A touches offsets 5, 7, 3, 9 and 20 in two generations. PC A at offset 5 of a new region
+    // then replays the footprint nearest first, the higher offset first on equal distance.
     start("footprint learn and replay");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    send(PcA, at(100, 5));
-    send(PcA, at(100, 7));
-    send(PcA, at(100, 3));
-    send(PcA, at(100, 9));
-    send(PcA, at(100, 20));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
+    footprint = '{5, 7, 3, 9, 20};
+    learn(PcA, 100, footprint);
     send(PcA, at(200, 5));
     lines = '{at(200, 7), at(200, 3), at(200, 9), at(200, 20)};
     expect_lines("replay order", lines);
@@ -660,31 +697,133 @@ module apf_spatial_tb;
     lines.delete();
     expect_lines("another offset does not trigger", lines);
 
+    // A pattern replays once two generations of its trigger shared a line besides the trigger.
+    start("confirmation");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    footprint = '{5, 7};
+    touch(PcA, 150, footprint);
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(151, 5));
+    lines.delete();
+    expect_lines("first generation is stored but not replayed", lines);
+    send(PcA, at(151, 7));
+    fill_table(64, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(152, 5));
+    lines = '{at(152, 7)};
+    expect_lines("second generation with a shared line confirms", lines);
+    send(PcA, at(152, 9));
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(153, 5));
+    lines.delete();
+    expect_lines("sharing only the trigger stays unconfirmed", lines);
+    send(PcA, at(153, 9));
+    fill_table(64, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(154, 5));
+    lines = '{at(154, 9)};
+    expect_lines("the next shared line confirms again", lines);
+
+    // PC Y shares PC A's index under another tag, so its generations find no prior pattern.
+    start("tag mismatch gives no prior");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    pc_y = '0;
+    for (int k = 1; k < 65536; k++) begin
+      logic [PcW-1:0] probe;
+      probe = PcA + 64'(k << 2);
+      if ((index_of(
+              hash_of(probe), 5
+          ) == index_of(
+              hash_of(PcA), 5
+          )) && ((hash_of(
+              probe
+          ) >> 6) != (hash_of(
+              PcA
+          ) >> 6))) begin
+        pc_y = probe;
+        break;
+      end
+    end
+    check("a PC with the same index and another tag exists", pc_y != '0);
+    footprint = '{5, 7};
+    learn(PcA, 160, footprint);
+    send(pc_y, at(162, 5));
+    lines.delete();
+    expect_lines("another tag does not trigger", lines);
+    send(pc_y, at(162, 7));
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(pc_y, at(163, 5));
+    lines.delete();
+    expect_lines("another tag is no prior pattern", lines);
+    send(pc_y, at(163, 7));
+    fill_table(64, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(pc_y, at(164, 5));
+    lines = '{at(164, 7)};
+    expect_lines("own tag confirms", lines);
+    send(PcA, at(165, 5));
+    lines.delete();
+    expect_lines("replaced pattern does not replay", lines);
+
+    // The sweep after a flush clears the confirmed bit with the rest of the table.
+    start("sweep clears confirmed");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    footprint = '{5, 7};
+    learn(PcA, 170, footprint);
+    send(PcA, at(172, 5));
+    lines = '{at(172, 7)};
+    expect_lines("confirmed before the flush", lines);
+    flush();
+    idle(Entries + 2);
+    touch(PcA, 173, footprint);
+    fill_table(0, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(174, 5));
+    lines.delete();
+    expect_lines("one generation after the sweep does not replay", lines);
+    send(PcA, at(174, 7));
+    fill_table(64, Regions, PcFiller);
+    settle();
+    seen.delete();
+    send(PcA, at(175, 5));
+    lines = '{at(175, 7)};
+    expect_lines("two generations after the sweep replay", lines);
+
     // Distance 3 and degree 1 keep the four nearest of seven set bits.
     start("distance and four times degree");
     settings.engine[EngSpatial].adaptive = 1'b0;
     settings.engine[EngSpatial].static_row = '{distance: 3, degree: 1, l2_fill: 1'b0};
     footprint = '{10, 8, 9, 11, 12, 13, 14, 7};
-    foreach (footprint[j]) send(PcB, at(300, footprint[j]));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
-    send(PcB, at(301, 10));
+    learn(PcB, 300, footprint);
+    send(PcB, at(302, 10));
     settle();
     check("L2-fill bit clear fills the LLC", (seen.size() != 0) && (seen[0].fill == FillLlc));
-    lines = '{at(301, 11), at(301, 9), at(301, 12), at(301, 8)};
+    lines = '{at(302, 11), at(302, 9), at(302, 12), at(302, 8)};
     expect_lines("limits", lines);
 
-    // Entries 0 .. 63 are filled in order, region 0 is touched again, and one more region
-    // replaces region 1, the least recently used.
+    // Each of 64 PCs opens a generation in two rounds of regions, so every allocation of the
+    // second round reads the first round's pattern. Region 0 of the second round is touched again,
+    // and one more region replaces region 1, the least recently used.
     start("LRU replacement");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    for (int r = 0; r < Regions; r++) begin
-      send(PcFiller + 64'(r << 2), at(400 + r, 4));
-      send(PcFiller + 64'(r << 2), at(400 + r, 6));
+    for (int g = 0; g < 2; g++) begin
+      for (int r = 0; r < Regions; r++) begin
+        send(PcFiller + 64'(r << 2), at(400 + 70 * g + r, 4));
+        send(PcFiller + 64'(r << 2), at(400 + 70 * g + r, 6));
+      end
     end
-    send(PcFiller, at(400, 8));
-    send(PcFiller, at(500, 4));
+    send(PcFiller, at(470, 8));
+    send(PcB, at(550, 4));
     settle();
     seen.delete();
     send(PcFiller + 64'(1 << 2), at(600, 4));
@@ -697,9 +836,14 @@ module apf_spatial_tb;
     // The allocation that replaces a generation reads the index that generation writes.
     start("write and read of one index");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    send(PcA, at(700, 5));
-    send(PcA, at(700, 6));
-    fill_table(0, Regions - 1, PcFiller);
+    footprint = '{5, 6};
+    touch(PcA, 699, footprint);
+    footprint = '{9, 11};
+    touch(PcB, 698, footprint);
+    fill_table(0, Regions, PcFiller);
+    footprint = '{5, 6};
+    touch(PcA, 700, footprint);
+    fill_table(64, Regions - 1, PcFiller);
     settle();
     seen.delete();
     send(PcA, at(701, 5));
@@ -707,9 +851,9 @@ module apf_spatial_tb;
     expect_lines("read sees its own replacement", lines);
 
     // A drain to the SRAM followed by a read of that index in the next cycle
-    send(PcB, at(702, 9));
-    send(PcB, at(702, 11));
-    fill_table(64, Regions, PcFiller);
+    footprint = '{9, 11};
+    touch(PcB, 702, footprint);
+    fill_table(128, Regions, PcFiller);
     idle(1);
     send(PcB, at(703, 9));
     lines = '{at(703, 11)};
@@ -719,9 +863,11 @@ module apf_spatial_tb;
     // overflows and drops its oldest writes. A trigger in the stream still sees the rest.
     start("trigger while the write buffer is full");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    for (int r = 0; r < Regions; r++) begin
-      send(PcFiller + 64'(r << 2), at(800 + r, 1));
-      send(PcFiller + 64'(r << 2), at(800 + r, 2));
+    for (int g = 0; g < 2; g++) begin
+      for (int r = 0; r < Regions; r++) begin
+        send(PcFiller + 64'(r << 2), at(800 + 200 * g + r, 1));
+        send(PcFiller + 64'(r << 2), at(800 + 200 * g + r, 2));
+      end
     end
     settle();
     seen.delete();
@@ -737,11 +883,8 @@ module apf_spatial_tb;
     // A flush clears the table and the learned patterns, and the sweep drops what leaves meanwhile.
     start("sweep after flush");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    send(PcA, at(1000, 5));
-    send(PcA, at(1000, 6));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
+    footprint = '{5, 6};
+    learn(PcA, 1000, footprint);
     sweep_cycles = 0;
     flush();
     @(negedge clk);
@@ -754,12 +897,8 @@ module apf_spatial_tb;
     expect_lines("flush forgets patterns", lines);
 
     // A flush just after a trigger's allocation ends it.
-    send(PcA, at(1300, 5));
-    send(PcA, at(1300, 6));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
-    send(PcA, at(1301, 5));
+    learn(PcA, 1300, footprint);
+    send(PcA, at(1302, 5));
     @(negedge clk);
     cmd.flush = 1'b1;
     @(negedge clk);
@@ -771,17 +910,16 @@ module apf_spatial_tb;
     start("engine off");
     settings.engine[EngSpatial].adaptive   = 1'b0;
     settings.engine[EngSpatial].static_row = '{distance: 64, degree: 8, l2_fill: 1'b1};
-    for (int o = 0; o < RegionLines; o++) send(PcA, at(1400, o));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
+    footprint.delete();
+    for (int o = 0; o < RegionLines; o++) footprint.push_back(o);
+    learn(PcA, 1400, footprint);
     cand_ready = 1'b0;
-    send(PcA, at(1401, 0));
+    send(PcA, at(1402, 0));
     idle(10);
     settings.engine[EngSpatial].enable = 1'b0;
     idle(2);
     @(negedge clk);
-    for (int j = 0; j < 6; j++) send_now(PcA, at(1402 + j, 0));
+    for (int j = 0; j < 6; j++) send_now(PcA, at(1403 + j, 0));
     idle(4);
     check("disabled engine empties its intake two a cycle", fifo.size() == 0);
     cand_ready = 1'b1;
@@ -799,10 +937,7 @@ module apf_spatial_tb;
     settings.level0_shift = 2;
     set_level(1'b1, 3'd0);
     set_level(1'b0, 3'd3);
-    for (int o = 0; o < RegionLines; o++) send(PcA, at(1500, o));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
+    learn(PcA, 1500, footprint);
     for (int j = 0; j < 8; j++) begin
       send(PcA, at(1600 + j, 0), 1'b1);
       settle();
@@ -823,11 +958,8 @@ module apf_spatial_tb;
     start("age-out and burst drops");
     settings.engine[EngSpatial].adaptive = 1'b0;
     settings.age_limit = 2;
-    send(PcA, at(1800, 0));
-    send(PcA, at(1800, 1));
-    fill_table(0, Regions, PcFiller);
-    settle();
-    seen.delete();
+    footprint = '{0, 1};
+    learn(PcA, 1800, footprint);
     cand_ready = 1'b0;
     for (int j = 0; j < 6; j++) send(PcA, at(1900 + j, 0));
     idle(200);
@@ -839,26 +971,30 @@ module apf_spatial_tb;
     // A covered access in a held region adds its bit to the footprint that is later replayed.
     start("covered access to a held region");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    send(PcA, at(3000, 5));
-    send(PcB, at(3000, 7), 1'b0, 1'b1);
-    send(PcB, at(3000, 2), 1'b0, 1'b1);
-    fill_table(0, Regions, PcFiller);
+    for (int g = 0; g < 2; g++) begin
+      send(PcA, at(3000 + g, 5));
+      send(PcB, at(3000 + g, 7), 1'b0, 1'b1);
+      send(PcB, at(3000 + g, 2), 1'b0, 1'b1);
+      fill_table(64 * g, Regions, PcFiller);
+    end
     settle();
     seen.delete();
-    send(PcA, at(3001, 5));
-    lines = '{at(3001, 7), at(3001, 2)};
+    send(PcA, at(3002, 5));
+    lines = '{at(3002, 7), at(3002, 2)};
     expect_lines("covered bits replay", lines);
 
     // A covered touch makes its entry the most recently used, so the next allocation replaces
     // the second oldest region.
     start("covered access keeps its region");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    for (int r = 0; r < Regions; r++) begin
-      send(PcFiller + 64'(r << 2), at(3100 + r, 4));
-      send(PcFiller + 64'(r << 2), at(3100 + r, 6));
+    for (int g = 0; g < 2; g++) begin
+      for (int r = 0; r < Regions; r++) begin
+        send(PcFiller + 64'(r << 2), at(3100 + 70 * g + r, 4));
+        send(PcFiller + 64'(r << 2), at(3100 + 70 * g + r, 6));
+      end
     end
-    send(PcB, at(3100, 8), 1'b0, 1'b1);
-    send(PcFiller, at(3200, 4));
+    send(PcB, at(3170, 8), 1'b0, 1'b1);
+    send(PcB, at(3250, 4));
     settle();
     seen.delete();
     send(PcFiller + 64'(1 << 2), at(3300, 4));
@@ -872,9 +1008,13 @@ module apf_spatial_tb;
     // access after it opens the generation with its own PC and offset.
     start("covered access to an absent region");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    send(PcA, at(3400, 5));
-    send(PcA, at(3400, 6));
-    fill_table(0, Regions, PcFiller);
+    for (int g = 0; g < 2; g++) begin
+      footprint = '{5, 6};
+      touch(PcA, 3390 + g, footprint);
+      footprint = '{9, 10};
+      if (g == 0) touch(PcB, 3392, footprint);
+      fill_table(64 * g, Regions, PcFiller);
+    end
     settle();
     seen.delete();
     send(PcA, at(3401, 5), 1'b0, 1'b1);
@@ -883,7 +1023,7 @@ module apf_spatial_tb;
     expect_lines("covered access does not trigger", lines);
     send(PcB, at(3401, 9));
     send(PcB, at(3401, 10));
-    fill_table(64, Regions, PcFiller);
+    fill_table(128, Regions, PcFiller);
     settle();
     seen.delete();
     send(PcA, at(3402, 5));
@@ -897,16 +1037,20 @@ module apf_spatial_tb;
     // uncovered one allocates, and the covered one's bit is set only when it comes second.
     start("covered and uncovered access paired");
     settings.engine[EngSpatial].adaptive = 1'b0;
-    send(PcA, at(3500, 5));
-    send(PcA, at(3500, 6));
-    fill_table(0, Regions, PcFiller);
+    for (int g = 0; g < 2; g++) begin
+      footprint = '{5, 9};
+      touch(PcA, 3490 + g, footprint);
+      footprint = '{12, 14};
+      if (g == 0) touch(PcB, 3492, footprint);
+      fill_table(64 * g, Regions, PcFiller);
+    end
     settle();
     seen.delete();
     count = pairs;
     @(negedge clk);
     send_now(PcB, at(3501, 3), 1'b1);
     send_now(PcA, at(3501, 5));
-    lines = '{at(3501, 6)};
+    lines = '{at(3501, 9)};
     expect_lines("covered first, uncovered second triggers", lines);
     send(PcA, at(3501, 9));
     @(negedge clk);
@@ -914,7 +1058,7 @@ module apf_spatial_tb;
     send_now(PcA, at(3502, 14), 1'b1);
     settle();
     check("both orders leave as pairs", pairs == count + 2);
-    fill_table(64, Regions, PcFiller);
+    fill_table(128, Regions, PcFiller);
     settle();
     seen.delete();
     send(PcA, at(3503, 5));
