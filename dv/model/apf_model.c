@@ -486,8 +486,14 @@ uint32_t engine_row(int engine, int level) {
 
 // Level-0 sampling, returns 1 when the trigger is suppressed
 int level0_suppressed(int engine, int level) {
-  if (!engine_adaptive(engine) || level != 0) return 0;
-  uint32_t shift = APF_GET(m.fbctl, APF_FBCTL_LEVEL0_SHIFT);
+  if (!level0_sampled(engine, level)) return 0;
+  return level0_step(engine, APF_GET(m.fbctl, APF_FBCTL_LEVEL0_SHIFT));
+}
+
+int level0_sampled(int engine, int level) { return engine_adaptive(engine) && level == 0; }
+
+// Moves the sample counter of a trigger that would issue
+int level0_step(int engine, uint32_t shift) {
   int pass = m.sample_counter[engine] == 0;
   m.sample_counter[engine] = (m.sample_counter[engine] + 1) & ((1u << shift) - 1);
   return !pass;

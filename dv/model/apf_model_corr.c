@@ -15,25 +15,52 @@ static uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF
 void corr_clear(void) {
   memset(m.successor, 0, sizeof m.successor);
   m.corr_history_count = 0;
+  m.corr_due_count = 0;
 }
 
 // PREDICT
-static void corr_predict(uint64_t line, int level) {
+// The table is read when the access leaves, and its candidates wait for their
+// due cycle with the settings of the leave
+static void corr_predict(uint64_t line, int level, int distance) {
   const successor_t *entry = &m.successor[corr_index(line)];
   if (!entry->valid || entry->tag != corr_tag(line)) return;
+  if (m.corr_due_count == CORR_DUE_SLOTS) {
+    model_fail("correlation: more than %d predictions waiting", CORR_DUE_SLOTS);
+    return;
+  }
 
   uint32_t row = engine_row(APF_ENG_CORR, level);
-  uint64_t lines[2] = {entry->succ0, 0};
-  int count = 1;
-  if (APF_GET(row, APF_ROW_DEGREE) >= 2 && entry->succ1_valid && entry->succ1 != entry->succ0) lines[count++] = entry->succ1;
-  if (level0_suppressed(APF_ENG_CORR, level)) return;
+  corr_due_t *due = &m.corr_due[(m.corr_due_head + m.corr_due_count++) % CORR_DUE_SLOTS];
+  due->due = m.cycle + (distance == 1 ? CORR_DUE_NEAR_CYCLES : CORR_DUE_FAR_CYCLES);
+  due->line[0] = entry->succ0;
+  due->count = 1;
+  if (APF_GET(row, APF_ROW_DEGREE) >= 2 && entry->succ1_valid && entry->succ1 != entry->succ0)
+    due->line[due->count++] = entry->succ1;
+  due->fill = candidate_fill(row, CORR_CONF);
+  due->sampled = level0_sampled(APF_ENG_CORR, level);
+  due->shift = APF_GET(m.fbctl, APF_FBCTL_LEVEL0_SHIFT);
+}
 
-  int fill = candidate_fill(row, CORR_CONF);
-  for (int i = 0; i < count; i++) {
-    candidate_add(lines[i], APF_ENG_CORR, CORR_CONF, fill);
-    if (m.exact) prediction_add(lines[i], APF_ENG_CORR, CORR_CONF, fill);
+// Candidates due at the end of this cycle enter the burst FIFO. A flush in
+// this cycle or earlier has already emptied the list.
+static void corr_release(void) {
+  while (m.corr_due_count > 0) {
+    const corr_due_t *due = &m.corr_due[m.corr_due_head];
+    if (due->due > m.cycle) break;
+    if (due->due < m.cycle) model_fail("correlation: candidates released late");
+    m.corr_due_head = (m.corr_due_head + 1) % CORR_DUE_SLOTS;
+    m.corr_due_count--;
+
+    int enabled = engine_enabled(APF_ENG_CORR);
+    int suppressed = 0;
+    if (due->sampled && (enabled || CORR_LOST_MOVES_SAMPLE)) suppressed = level0_step(APF_ENG_CORR, due->shift);
+    if (!enabled || suppressed) continue;
+    for (int i = 0; i < due->count; i++) {
+      candidate_add(due->line[i], APF_ENG_CORR, CORR_CONF, due->fill);
+      if (m.exact) prediction_add(due->line[i], APF_ENG_CORR, CORR_CONF, due->fill);
+    }
+    m.last_event = m.cycle;
   }
-  m.last_event = m.cycle;
 }
 
 // TRAIN
@@ -64,6 +91,7 @@ static void corr_train(uint64_t line, int distance) {
 // POP
 // The access ahead decides how many SRAM slots pass before the next may leave
 void corr_pop(void) {
+  corr_release();
   if (!intake_ready(APF_ENG_CORR)) return;
   intake_t entry = intake_pop(APF_ENG_CORR);
   int sweep = sweep_running(APF_ENG_CORR);
@@ -73,7 +101,7 @@ void corr_pop(void) {
   if (enabled && !sweep) {
     int distance = (int)APF_GET(engine_row(APF_ENG_CORR, entry.level), APF_ROW_DISTANCE);
     int trains = m.corr_history_count >= distance;
-    corr_predict(entry.line, entry.level);
+    corr_predict(entry.line, entry.level, distance);
     corr_train(entry.line, distance);
     if (trains || CORR_SLOTS_FROM_DISTANCE) slots = distance == 1 ? SLOTS_NEAR : SLOTS_FAR;
   }

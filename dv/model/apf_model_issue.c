@@ -362,6 +362,13 @@ static void prediction_merge(prediction_t *prediction, int source, int conf, int
   prediction->alternatives++;
 }
 
+// Candidates made after a disable by an access that left before it, in its
+// apply or due cycle
+static int disable_tail(int engine) {
+  uint64_t tail = engine == APF_ENG_SPATIAL ? SPATIAL_APPLY_CYCLES : engine == APF_ENG_CORR ? CORR_DUE_FAR_CYCLES : 0;
+  return m.disabled_once[engine] && m.cycle <= m.disable_cycle[engine] + tail;
+}
+
 // The recent-issue window is certain only when every request still ahead of
 // the candidate is counted, so a line near the window's end is optional. Each
 // engine keeps its own sequence, and a line that another engine also predicts
@@ -378,7 +385,7 @@ void prediction_add(uint64_t line, int source, int conf, int fill) {
     state = PRED_OPTIONAL;
   }
   if (inflight_find(line, m.cycle + 1) >= 0) state = PRED_CONDITIONAL;
-  else if (state == PRED_FIRM && recently_freed(line)) state = PRED_OPTIONAL;
+  else if (state == PRED_FIRM && (recently_freed(line) || disable_tail(source))) state = PRED_OPTIONAL;
 
   if (m.prediction_tail - m.prediction_head == m.prediction_capacity) prediction_grow();
   prediction_t *prediction = prediction_at(m.prediction_tail++);
@@ -579,6 +586,8 @@ void issue_flush(void) {
 }
 
 void issue_disable(int engine) {
+  m.disabled_once[engine] = 1;
+  m.disable_cycle[engine] = m.cycle;
   for (uint64_t i = m.prediction_head; i < m.prediction_tail; i++) {
     prediction_t *prediction = prediction_at(i);
     if (prediction->state != PRED_FIRM || prediction->engine != engine) continue;

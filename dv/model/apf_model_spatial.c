@@ -9,9 +9,9 @@ typedef struct {
   int allocated;
   uint64_t region;
   int trigger;
-  int level;
   uint32_t read_index;
   uint32_t read_tag;
+  spatial_left_t settings;
   int has_write;
   pattern_write_t write;
 } allocation_t;
@@ -25,6 +25,7 @@ void spatial_clear(void) {
   memset(m.pattern, 0, sizeof m.pattern);
   m.pattern_buffered = 0;
   m.pattern_read_pending = 0;
+  m.spatial_left_count = 0;
 }
 
 // ACTIVE GENERATION TABLE
@@ -43,7 +44,8 @@ static int generation_victim(void) {
   return victim;
 }
 
-static void spatial_access(const intake_t *entry, allocation_t *allocation) {
+static void spatial_access(const spatial_left_t *left, allocation_t *allocation) {
+  const intake_t *entry = &left->access;
   uint64_t region = entry->line >> REGION_SHIFT;
   int offset = (int)(entry->line & OFFSET_MASK);
   int found = generation_find(region);
@@ -53,6 +55,10 @@ static void spatial_access(const intake_t *entry, allocation_t *allocation) {
     return;
   }
   if (entry->covered) return;
+  if (allocation->allocated) {
+    model_fail("spatial: two allocations in one apply cycle");
+    return;
+  }
 
   generation_t *generation = &m.generation[generation_victim()];
   if (generation->valid) {
@@ -72,7 +78,7 @@ static void spatial_access(const intake_t *entry, allocation_t *allocation) {
   allocation->allocated = 1;
   allocation->region = region;
   allocation->trigger = offset;
-  allocation->level = entry->level;
+  allocation->settings = *left;
   allocation->read_index = pattern_index(entry->hash, offset);
   allocation->read_tag = pattern_tag(entry->hash);
 }
@@ -80,9 +86,9 @@ static void spatial_access(const intake_t *entry, allocation_t *allocation) {
 // TRIGGER
 // Nearest offsets first, the higher one first on equal distance
 static void spatial_trigger(const allocation_t *allocation, uint32_t pattern) {
-  uint32_t row = engine_row(APF_ENG_SPATIAL, allocation->level);
-  int distance = (int)APF_GET(row, APF_ROW_DISTANCE);
-  int limit = 4 * (int)APF_GET(row, APF_ROW_DEGREE);
+  const spatial_left_t *settings = &allocation->settings;
+  int distance = (int)APF_GET(settings->row, APF_ROW_DISTANCE);
+  int limit = 4 * (int)APF_GET(settings->row, APF_ROW_DEGREE);
   int offsets[REGION_LINES];
   int count = 0;
   for (int step = 1; step < REGION_LINES && step <= distance; step++) {
@@ -91,13 +97,13 @@ static void spatial_trigger(const allocation_t *allocation, uint32_t pattern) {
       if (pair[i] >= 0 && pair[i] < REGION_LINES && (pattern >> pair[i]) & 1u && count < limit)
         offsets[count++] = pair[i];
   }
-  if (count == 0 || level0_suppressed(APF_ENG_SPATIAL, allocation->level)) return;
+  if (count == 0) return;
+  if (settings->sampled && level0_step(APF_ENG_SPATIAL, settings->shift)) return;
 
-  int fill = candidate_fill(row, SPATIAL_CONF);
   for (int i = 0; i < count; i++) {
     uint64_t line = ((allocation->region << REGION_SHIFT) | (uint64_t)offsets[i]) & LINE_MASK;
-    candidate_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, fill);
-    if (m.exact) prediction_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, fill);
+    candidate_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, settings->fill);
+    if (m.exact) prediction_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, settings->fill);
   }
   m.last_event = m.cycle;
 }
@@ -117,12 +123,13 @@ static void pattern_port(const allocation_t *allocation) {
     if (m.pattern_buffered > PATTERN_BUFFER) {
       memmove(&m.pattern_buffer[0], &m.pattern_buffer[1], PATTERN_BUFFER * sizeof m.pattern_buffer[0]);
       m.pattern_buffered--;
-      counter_add(&m.pattern_drops);
-      m.last_event = m.cycle;
+      counter_add_at(&m.pattern_drops, allocation->settings.leave);
+      if (allocation->settings.leave > m.last_event) m.last_event = allocation->settings.leave;
     }
   }
 
-  // The read of this cycle's allocation uses the port in the next cycle
+  // The read of this cycle's allocation uses the port in the next cycle and
+  // sees the buffer as this cycle leaves it
   m.pattern_read_pending = allocation->allocated;
   if (!allocation->allocated) return;
   pattern_t read = m.pattern[allocation->read_index];
@@ -131,24 +138,54 @@ static void pattern_port(const allocation_t *allocation) {
   if (read.valid && read.tag == allocation->read_tag) spatial_trigger(allocation, read.pattern);
 }
 
+// APPLY
+// The accesses that left in a - 2, in FIFO order. A flush empties this list.
+static void spatial_apply(allocation_t *allocation) {
+  int applied = 0;
+  while (applied < m.spatial_left_count && m.spatial_left[applied].leave + SPATIAL_APPLY_CYCLES <= m.cycle) {
+    if (m.spatial_left[applied].leave + SPATIAL_APPLY_CYCLES != m.cycle) model_fail("spatial: access applied late");
+    spatial_access(&m.spatial_left[applied], allocation);
+    applied++;
+  }
+  m.spatial_left_count -= applied;
+  memmove(&m.spatial_left[0], &m.spatial_left[applied], (size_t)m.spatial_left_count * sizeof m.spatial_left[0]);
+}
+
+static void spatial_leave(const intake_t *entry) {
+  if (m.spatial_left_count == SPATIAL_LEFT_SLOTS) {
+    model_fail("spatial: more than four accesses between leave and apply");
+    return;
+  }
+  spatial_left_t *left = &m.spatial_left[m.spatial_left_count++];
+  left->access = *entry;
+  left->leave = m.cycle;
+  left->row = engine_row(APF_ENG_SPATIAL, entry->level);
+  left->fill = candidate_fill(left->row, SPATIAL_CONF);
+  left->sampled = level0_sampled(APF_ENG_SPATIAL, entry->level);
+  left->shift = APF_GET(m.fbctl, APF_FBCTL_LEVEL0_SHIFT);
+}
+
 // POP
-// Up to two accesses a cycle, but never two allocations. Discarded and
-// dropped accesses allocate nothing, so they always pair.
+// Up to two accesses a cycle, the second only when it lies in the first's
+// region, or always while the engine is disabled or sweeping. Discarded and
+// dropped accesses never reach the apply cycle.
 void spatial_cycle(void) {
   allocation_t allocation;
   memset(&allocation, 0, sizeof allocation);
+  spatial_apply(&allocation);
+  pattern_port(&allocation);
+
+  uint64_t first_region = 0;
   for (int k = 0; k < 2 && intake_ready(APF_ENG_SPATIAL); k++) {
     int sweep = sweep_running(APF_ENG_SPATIAL);
     int applies = engine_enabled(APF_ENG_SPATIAL) && !sweep;
-    if (k == 1 && applies && allocation.allocated) {
-      const intake_t *second = intake_peek(APF_ENG_SPATIAL);
-      if (!second->covered && generation_find(second->line >> REGION_SHIFT) < 0) break;
-    }
+    uint64_t region = intake_peek(APF_ENG_SPATIAL)->line >> REGION_SHIFT;
+    if (k == 1 && applies && region != first_region) break;
+    first_region = region;
 
     intake_t entry = intake_pop(APF_ENG_SPATIAL);
     if (sweep) intake_drop(APF_ENG_SPATIAL);
-    if (applies) spatial_access(&entry, &allocation);
+    if (applies) spatial_leave(&entry);
   }
   m.intake[APF_ENG_SPATIAL].next_leave = m.cycle + 1;
-  pattern_port(&allocation);
 }

@@ -39,6 +39,11 @@
 #define CORR_ENTRIES 4096
 #define CORR_HISTORY 64
 #define CORR_CONF 1
+#define SPATIAL_APPLY_CYCLES 2  // applied in c + 2
+#define SPATIAL_LEFT_SLOTS 4    // accesses of c - 1 and c - 2 not yet applied
+#define CORR_DUE_NEAR_CYCLES 3  // candidates due at the end of c + 3 at distance 1
+#define CORR_DUE_FAR_CYCLES 4   // and of c + 4 at larger distances
+#define CORR_DUE_SLOTS 8
 #define SPATIAL_SWEEP_CYCLES 2048
 #define CORR_SWEEP_CYCLES 4096
 #define COUNTER_LAG_CYCLES 4   // an event reaches its counter within this many cycles
@@ -66,8 +71,18 @@
 #define STREAM_ALLOC_CLEARS_ACTIVE 1    // a reallocated tracker starts inactive
 #define STREAM_ACTIVE_STICKY 1          // 0 clears active when conf falls below a raised C
 
+// Spatial engine readings
+// The second of a pair is applied after the first, so when a covered first
+// finds no entry, an uncovered second of its region allocates. An allocation
+// applied in f - 1 has been applied before the flush, so its read in f still
+// returns the table as it was and may trigger (and move the level-0 counter).
+// A pattern write drop is counted in the apply cycle with its leave as the
+// event cycle, so a counter read in the two cycles after the leave returns
+// the count without it.
+
 // Correlation engine readings
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
+#define CORR_LOST_MOVES_SAMPLE 1    // candidates lost to a disable still move the level-0 counter
 
 // Table sweep reading
 #define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
@@ -75,6 +90,8 @@
 // Disable reading
 // A disable empties the burst FIFO without counting, so a candidate of an
 // access older than 8 cycles can be lost as well when it still waits there.
+// Candidates that an access which left before the disable makes after it, in
+// its apply or due cycle, may issue or not.
 #define DISABLE_FREES_ALL_CANDIDATES 1  // 0 frees only those of the last 8 cycles' accesses
 
 // ENGINE COUNTER SLOTS
@@ -147,6 +164,26 @@ typedef struct {
   uint32_t index;
   pattern_t entry;
 } pattern_write_t;
+
+// Spatial access between its leave and apply cycles, with the settings of its leave
+typedef struct {
+  intake_t access;
+  uint64_t leave;
+  uint32_t row;
+  int fill;
+  int sampled;  // adaptive at level 0
+  uint32_t shift;
+} spatial_left_t;
+
+// Correlation prediction waiting for its due cycle
+typedef struct {
+  uint64_t due;
+  uint64_t line[2];
+  int count;
+  int fill;
+  int sampled;
+  uint32_t shift;
+} corr_due_t;
 
 typedef struct {
   int valid;
@@ -253,11 +290,16 @@ typedef struct {
   pattern_write_t pattern_buffer[PATTERN_BUFFER + 1];
   int pattern_buffered;
   int pattern_read_pending;  // an allocation of the last cycle reads the port now
+  spatial_left_t spatial_left[SPATIAL_LEFT_SLOTS];
+  int spatial_left_count;
 
   // CORRELATION ENGINE
   successor_t successor[CORR_ENTRIES];
   uint64_t corr_history[CORR_HISTORY];
   int corr_history_count;
+  corr_due_t corr_due[CORR_DUE_SLOTS];
+  int corr_due_head;
+  int corr_due_count;
 
   // TABLE SWEEP
   uint64_t sweep_start;
@@ -334,6 +376,10 @@ typedef struct {
   int flushed;
   int flush_survivor;
 
+  // DISABLES
+  int disabled_once[APF_NUM_ENGINES];
+  uint64_t disable_cycle[APF_NUM_ENGINES];
+
   // TIMEOUT STATUS
   int timeout_possible;
   int timeout_certain;
@@ -352,6 +398,8 @@ int engine_enabled(int engine);
 int engine_adaptive(int engine);
 uint32_t engine_row(int engine, int level);
 int level0_suppressed(int engine, int level);
+int level0_sampled(int engine, int level);
+int level0_step(int engine, uint32_t shift);
 int candidate_fill(uint32_t row, int conf);
 uint32_t setting_cap(void);
 uint32_t setting_llc_shift(void);

@@ -48,6 +48,10 @@ static void idle(int cycles) {
   for (int i = 0; i < cycles; i++) end_cycle();
 }
 
+static void idle_until(uint64_t cycle) {
+  while (m.cycle < cycle) end_cycle();
+}
+
 static void start(int exact) {
   apf_model_reset();
   apf_model_set_exact(exact);
@@ -1093,7 +1097,14 @@ static void test_stream_sampling(void) {
 }
 
 // ENGINES AFTER THE TABLE SWEEP
+// Idle cycles after a trigger's own cycle until its candidates can issue: an
+// access of cycle p leaves in p + 4, a spatial access is applied in p + 6 and
+// correlation candidates are due in p + 7 or p + 8
+#define SPATIAL_WAIT 6
+#define CORR_WAIT 8
+
 #define SPATIAL_ONLY 0xF43u
+#define SPATIAL_OFF 0xF03u
 #define CORR_ONLY 0xF83u
 #define SPATIAL_R1 0x300000ull
 #define SPATIAL_R2 0x310000ull
@@ -1157,7 +1168,7 @@ static void test_spatial_replay(void) {
     idle(cases[c].gap);
     expect_value((uint64_t)outstanding(), 0, "spatial: no trigger while learning");
     touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
-    idle(4);
+    idle(SPATIAL_WAIT);
     expect_replay(SPATIAL_R2, cases[c].name);
   }
 
@@ -1166,7 +1177,7 @@ static void test_spatial_replay(void) {
   spatial_learn();
   spatial_fillers(64);
   touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect(issue_from(spatial_line(SPATIAL_R2, 6), 2, 2) == 0, "spatial: nearest line first");
   expect(issue_from(spatial_line(SPATIAL_R2, 9), 2, 2) != 0, "spatial: offset 9 before 3 is caught");
 
@@ -1176,7 +1187,7 @@ static void test_spatial_replay(void) {
   spatial_fillers(64);
   touch(PC_Q + 0x100, spatial_line(SPATIAL_R2, 5), 0);
   touch(PC_P, spatial_line(SPATIAL_R2 + 32, 6), 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_value((uint64_t)outstanding(), 0, "spatial: pattern index of PC and trigger offset");
 
   // Distance 2 and degree 1 leave 6 and 3
@@ -1185,7 +1196,7 @@ static void test_spatial_replay(void) {
   spatial_learn();
   spatial_fillers(64);
   touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_value((uint64_t)outstanding(), 2, "spatial: distance 2 keeps two lines");
   expect(issue_from(spatial_line(SPATIAL_R2, 6), 2, 2) == 0, "spatial: distance 2 first line");
   expect(issue_from(spatial_line(SPATIAL_R2, 3), 2, 2) == 0, "spatial: distance 2 second line");
@@ -1200,7 +1211,7 @@ static void test_spatial_buffer(void) {
     spatial_fillers(63 + extra);
     idle(20);
     touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
-    idle(4);
+    idle(SPATIAL_WAIT);
     if (extra == 4) {
       expect_replay(SPATIAL_R2, "buffer: four writes fit");
       expect_read(0x31C, 0, "buffer: no pattern write drop");
@@ -1215,25 +1226,93 @@ static void test_spatial_buffer(void) {
   expect_read(0x31C, 4, "buffer: eight writes without a free port drop four");
 }
 
-// Two accesses leave together unless both allocate
+// Two accesses of one region leave together in p + 4, so the trigger of
+// p + 1 leaves in p + 5 and is applied in p + 7. Two regions leave one a cycle
+// and the trigger is applied in p + 8.
 static void test_spatial_pairs(void) {
-  for (int both = 0; both <= 1; both++) {
+  for (int paired = 0; paired <= 1; paired++) {
     start_after_sweep(SPATIAL_ONLY, 1);
     spatial_learn();
     spatial_fillers(64);
     idle(20);
-    uint64_t first = both ? SPATIAL_R2 + 64 : SPATIAL_FILL + 32 * 63 + 2;
-    apf_model_train(0, PC_Q, first << 6, 0, 0);
+    uint64_t p = m.cycle;
+    uint64_t second = paired ? SPATIAL_FILL + 32 * 70 + 9 : SPATIAL_FILL + 32 * 71;
+    apf_model_train(0, PC_Q, (SPATIAL_FILL + 32 * 70) << 6, 0, 0);
+    apf_model_train(1, PC_Q, second << 6, 0, 0);
+    end_cycle();
+    touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+    idle_until(p + 7);
+    expect_value((uint64_t)outstanding(), paired ? 5 : 0,
+                 paired ? "pairs: one region leaves together, trigger applied in p + 7"
+                        : "pairs: two regions leave one a cycle, nothing in p + 7");
+    end_cycle();
+    expect_value((uint64_t)outstanding(), 5, "pairs: trigger applied in p + 8 at the latest");
+  }
+
+  // Accesses of two regions still leave two a cycle while the engine is
+  // disabled, so the trigger of p + 1 leaves disabled in p + 5 and is discarded
+  for (int disabled = 0; disabled <= 1; disabled++) {
+    start_after_sweep(SPATIAL_ONLY, 1);
+    spatial_learn();
+    spatial_fillers(64);
+    idle(20);
+    apf_model_train(0, PC_Q, (SPATIAL_FILL + 32 * 70) << 6, 0, 0);
+    apf_model_train(1, PC_Q, (SPATIAL_FILL + 32 * 71) << 6, 0, 0);
+    end_cycle();
+    apf_model_train(0, PC_Q, (SPATIAL_FILL + 32 * 72) << 6, 0, 0);
     apf_model_train(1, PC_P, spatial_line(SPATIAL_R2, 5) << 6, 0, 0);
     end_cycle();
+    if (disabled) write_cycle(0x008, SPATIAL_OFF);
+    else end_cycle();
     idle(2);
-    expect_value((uint64_t)outstanding(), 0, "pairs: nothing leaves before p + 4");
-    end_cycle();
-    expect_value((uint64_t)outstanding(), both ? 0 : 5,
-                 both ? "pairs: two allocations, the second waits" : "pairs: bit set and allocation leave in p + 4");
-    end_cycle();
-    expect_value((uint64_t)outstanding(), 5, "pairs: second allocation leaves in p + 5");
+    if (disabled) write_cycle(0x008, SPATIAL_ONLY);
+    idle(10);
+    expect_value((uint64_t)outstanding(), disabled ? 0 : 5,
+                 disabled ? "pairs: two regions leave together while disabled" : "pairs: enabled trigger replays");
   }
+
+  // During the sweep six accesses of six regions leave in 2044 .. 2046, all dropped
+  start(0);
+  write_cycle(0x008, SPATIAL_ONLY);
+  idle_until(2040);
+  for (uint64_t i = 0; i < 3; i++) {
+    apf_model_train(0, PC_Q, (SPATIAL_FILL + 64 * i) << 6, 0, 0);
+    apf_model_train(1, PC_Q, (SPATIAL_FILL + 64 * i + 32) << 6, 0, 0);
+    end_cycle();
+  }
+  expect_read(0x290, 6, "pairs: two regions leave together during the sweep");
+}
+
+// A flush ends the accesses that left in f - 2 and f - 1. Five allocations in
+// consecutive cycles, the last leaving in p + 8 and applied in p + 10, drop
+// the first write only when the flush acts after p + 10.
+static void test_spatial_apply(void) {
+  for (int late = 0; late <= 1; late++) {
+    start_after_sweep(SPATIAL_ONLY, 0);
+    spatial_fillers(64);
+    idle(20);
+    uint64_t p = m.cycle;
+    for (int i = 0; i < 5; i++) touch(PC_Q, SPATIAL_FILL + 32 * (uint64_t)(64 + i), 0);
+    idle_until(p + 9 + (uint64_t)late);
+    write_cycle(0x00C, 0x1);
+    expect_read(0x31C, (uint32_t)late,
+                late ? "apply: write of p + 10 dropped before a flush in p + 11"
+                     : "apply: flush in p + 10 ends the access that left in p + 8");
+  }
+
+  // An access that left before a disable is applied after it, and its
+  // candidates may issue or not
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_learn();
+  spatial_fillers(64);
+  idle(20);
+  uint64_t p = m.cycle;
+  touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
+  idle_until(p + 4);
+  write_cycle(0x008, SPATIAL_OFF);
+  idle(SPATIAL_WAIT);
+  expect_value((uint64_t)outstanding(), 0, "apply: candidates after the disable are optional");
+  expect(issue_from(spatial_line(SPATIAL_R2, 6), 2, 2) == 0, "apply: optional candidate may issue");
 }
 
 // CORRELATION ENGINE
@@ -1257,7 +1336,7 @@ static void test_corr_distance(void) {
   touch(PC_P, c, 1);
   corr_forget();
   touch(PC_P, a, 1);
-  idle(4);
+  idle(CORR_WAIT);
   expect_value((uint64_t)outstanding(), 1, "corr: distance 1 predicts the next miss");
   expect(issue_from(b, 3, 1) == 0, "corr: successor of A is B, confidence 1");
 
@@ -1275,7 +1354,7 @@ static void test_corr_distance(void) {
     corr_forget();
     expect_value((uint64_t)outstanding(), 0, "corr: no prediction while training");
     touch(PC_P, b, 1);
-    idle(6);
+    idle(CORR_WAIT);
     if (degree == 1) {
       expect_value((uint64_t)outstanding(), 1, "corr: degree 1 keeps succ0");
       expect(issue_from(d, 3, 1) == 0, "corr: degree 1 line is succ0");
@@ -1295,11 +1374,11 @@ static void test_corr_distance(void) {
   }
   for (uint64_t i = 1; i <= 64; i++) touch(PC_P, CORR_BASE + 0x200 + i, 0);
   touch(PC_P, CORR_BASE + 0x100, 1);
-  idle(4);
+  idle(CORR_WAIT);
   expect_value((uint64_t)outstanding(), 1, "corr: distance 64 predicts one line");
   expect(issue_from(CORR_BASE + 0x100 + 64, 3, 1) == 0, "corr: 64 places back");
   touch(PC_P, CORR_BASE + 0x101, 1);
-  idle(4);
+  idle(CORR_WAIT);
   expect_value((uint64_t)outstanding(), 1, "corr: repeat of L0 trained L1, 64 places back");
   expect(issue_from(CORR_BASE + 0x100, 3, 1) == 0, "corr: L1 predicts L0");
 }
@@ -1321,7 +1400,8 @@ static void test_corr_same_index(void) {
   expect(issue_from(mline, 3, 1) == 0, "same index: N predicts M");
 }
 
-// Leave cycles: 2 slots at distance 1, 3 at distance 64
+// Leave cycles: 2 slots at distance 1, 3 at distance 64. The third leaves
+// in p + 8 or p + 10 and its candidates are due 3 or 4 cycles later.
 static void test_corr_exit(void) {
   for (int far = 0; far <= 1; far++) {
     start_after_sweep(CORR_ONLY, 1);
@@ -1333,16 +1413,48 @@ static void test_corr_exit(void) {
     }
     corr_forget();
     if (!far) corr_forget();
-    int step = far ? 3 : 2;
     uint64_t trigger = far ? base : base + 63;
+    uint64_t p = m.cycle;
     touch(PC_P, base + 0x800, 1);
     touch(PC_P, base + 0x801, 1);
     touch(PC_P, trigger, 1);
-    // The third leaves in p + 2 + 2 * step, p being the first's cycle
-    idle(4 + 2 * step - 3 - 1);
-    expect_value((uint64_t)outstanding(), 0, far ? "corr exit: not before p + 10" : "corr exit: not before p + 8");
+    idle_until(far ? p + 13 : p + 10);
+    expect_value((uint64_t)outstanding(), 0, far ? "corr exit: nothing due before p + 14" : "corr exit: nothing due before p + 11");
     end_cycle();
-    expect_value((uint64_t)outstanding(), 1, far ? "corr exit: third leaves in p + 10" : "corr exit: third leaves in p + 8");
+    expect_value((uint64_t)outstanding(), 1, far ? "corr exit: leave in p + 10, due in p + 14" : "corr exit: leave in p + 8, due in p + 11");
+  }
+}
+
+// A learns B at distance 1 and C at distance 2. A flush acting in the due
+// cycle ends the access, a disable in force in it loses the candidates, and
+// one cycle later neither does.
+static void test_corr_due(void) {
+  static const char *names[2][2] = {
+      {"corr due: flush in the due cycle ends the access", "corr due: flush after the due cycle keeps it"},
+      {"corr due: disabled in the due cycle loses the candidates", "corr due: disable after the due cycle keeps them"},
+  };
+  for (int far = 0; far <= 1; far++) {
+    for (int disable = 0; disable <= 1; disable++) {
+      for (int late = 0; late <= 1; late++) {
+        start_after_sweep(CORR_ONLY, 0);
+        corr_row(far ? 0x10202 : 0x10201);
+        touch(PC_P, CORR_BASE, 1);
+        touch(PC_P, CORR_BASE + 1, 1);
+        touch(PC_P, CORR_BASE + 2, 1);
+        idle(10);
+        corr_forget();
+        idle(10);
+        uint64_t p = m.cycle;
+        touch(PC_P, CORR_BASE, 1);
+        uint64_t due = p + 4 + (far ? CORR_DUE_FAR_CYCLES : CORR_DUE_NEAR_CYCLES);
+        idle_until(due - 1 + (uint64_t)late);
+        if (disable) write_cycle(0x008, SPATIAL_OFF);
+        else write_cycle(0x00C, 0x1);
+        idle(4);
+        int error = issue_from(CORR_BASE + (far ? 2 : 1), 3, 1);
+        expect(late ? error == 0 : error != 0, names[disable][late]);
+      }
+    }
   }
 }
 
@@ -1388,7 +1500,7 @@ static void test_sweep(void) {
   write_cycle(0x00C, 0x1);
   idle(SWEEP_DONE_CYCLES);
   touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_value((uint64_t)outstanding(), 0, "sweep: flush clears the pattern history");
 }
 
@@ -1418,7 +1530,6 @@ static void test_covered(void) {
 // COVERED ACCESSES IN THE SPATIAL ENGINE
 #define STRIDE_SPATIAL 0xF53u
 #define STRIDE_CORR 0xF93u
-#define SPATIAL_OFF 0xF03u
 #define PC_S 0x5A40ull
 #define LOOP_LINE 0x800005ull
 #define DISTINCT_LINE 0x2000000ull
@@ -1464,7 +1575,7 @@ static void test_covered_footprint(void) {
   touch(PC_P, x + 9, 0);
   distinct_fillers(64);
   touch(PC_P, SPATIAL_R2 + 2, 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_value((uint64_t)outstanding(), 2, "covered footprint: bits 7 and 9 replayed");
   expect(issue_from(SPATIAL_R2 + 7, 2, 2) == 0, "covered footprint: bit set by the covered access");
   expect(issue_from(SPATIAL_R2 + 9, 2, 2) == 0, "covered footprint: entry kept as most recently used");
@@ -1480,7 +1591,7 @@ static void test_covered_footprint(void) {
   touch(PC_P, SPATIAL_R1 + 7, 0);
   distinct_fillers(64);
   touch(PC_P, SPATIAL_R2 + 5, 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_value((uint64_t)outstanding(), 6, "covered footprint: no allocation, R1 kept");
   static const int order[] = {6, 7, 3, 9, 1, 20};
   int errors = 0;
@@ -1511,50 +1622,65 @@ static void test_covered_intake(void) {
   }
   expect_read(0x290, 2, "covered intake: covered accesses that find the FIFO full are counted");
 
-  // A covered access pairs with an allocation in either order
-  for (int variant = 0; variant < 2; variant++) {
+  // A covered access pairs only with an access of its own region. The trigger
+  // is applied in p + 6 when it is the second of a pair and in p + 7 after an
+  // access of another region.
+  for (int variant = 0; variant < 3; variant++) {
+    static const char *names[3][2] = {
+        {"covered pairs: two regions, nothing in p + 6", "covered pairs: two regions, trigger applied in p + 7"},
+        {"covered pairs: one region, nothing in p + 6", "covered pairs: one region, trigger of p + 1 applied in p + 7"},
+        {"covered pairs: covered first allocates nothing, its pair's second allocates in p + 6",
+         "covered pairs: second of the pair triggers"},
+    };
+    uint64_t region = loop_line(2) & ~31ull;
     start_covered(STRIDE_SPATIAL, 1);
     spatial_learn();
     touch(PC_S, loop_line(0), 0);
     touch(PC_S, loop_line(1), 0);
     distinct_fillers(62);
     idle(20);
+    uint64_t p = m.cycle;
     if (variant == 0) {
       loop_access(0, 2);
       apf_model_train(1, PC_P, (SPATIAL_R2 + 5) << 6, 0, 0);
       end_cycle();
-      idle(2);
-      expect_value((uint64_t)outstanding(), 0, "covered pairs: nothing before p + 4");
+    } else if (variant == 1) {
+      apf_model_train(0, PC_Q, (region + 30) << 6, 0, 0);
+      loop_access(1, 2);
       end_cycle();
-      expect_value((uint64_t)outstanding(), 5, "covered pairs: covered access and allocation leave in p + 4");
+      touch(PC_P, SPATIAL_R2 + 5, 0);
+    } else {
+      loop_access(0, 2);
+      apf_model_train(1, PC_P, (region + 5) << 6, 0, 0);
       end_cycle();
-      expect_replay(SPATIAL_R2, "covered pairs: replay after a pair");
-      continue;
     }
-    distinct_access(0);
-    loop_access(1, 2);
+    uint64_t applied = variant == 2 ? p + 6 : p + 7;
+    idle_until(applied - 1);
+    expect_value((uint64_t)outstanding(), 0, names[variant][0]);
     end_cycle();
-    touch(PC_P, SPATIAL_R2 + 5, 0);
-    idle(2);
-    expect_value((uint64_t)outstanding(), 0, "covered pairs: next allocation not before p + 5");
+    expect_value((uint64_t)outstanding(), 5, names[variant][1]);
     end_cycle();
-    expect_value((uint64_t)outstanding(), 5, "covered pairs: allocation after a pair with a covered access in p + 5");
-    end_cycle();
-    expect_replay(SPATIAL_R2, "covered pairs: replay after the pair");
+    expect_replay(variant == 2 ? region : SPATIAL_R2, names[variant][1]);
   }
 
-  // The covered second of an allocation leaves in p + 4, before a flush acting
-  // in p + 5, so the sweep does not drop it
-  start_covered(STRIDE_SPATIAL, 0);
-  touch(PC_S, loop_line(0), 0);
-  touch(PC_S, loop_line(1), 0);
-  idle(10);
-  distinct_access(0);
-  loop_access(1, 2);
-  end_cycle();
-  idle(3);
-  write_cycle(0x00C, 0x1);
-  expect_read(0x290, 0, "covered pairs: covered second leaves with an allocation before the flush");
+  // A flush acts in p + 5. The covered second leaves with an access of its
+  // own region in p + 4, and after an access of another region in p + 5, where
+  // the sweep drops it.
+  for (int paired = 0; paired <= 1; paired++) {
+    start_covered(STRIDE_SPATIAL, 0);
+    touch(PC_S, loop_line(0), 0);
+    touch(PC_S, loop_line(1), 0);
+    idle(10);
+    if (paired) apf_model_train(0, PC_Q, ((loop_line(2) & ~31ull) + 30) << 6, 0, 0);
+    else distinct_access(0);
+    loop_access(1, 2);
+    end_cycle();
+    idle(3);
+    write_cycle(0x00C, 0x1);
+    expect_read(0x290, paired ? 0 : 1,
+                paired ? "covered pairs: covered second of one region leaves before the flush"
+                       : "covered pairs: covered second of another region is dropped by the sweep");
+  }
 }
 
 // A loop of four misses, then its second line again on another PC: the
@@ -1571,7 +1697,7 @@ static void run_region_stride(uint32_t ctrl, int large_page, int64_t step, int l
   distinct_fillers(32);
   apf_model_train(0, PC_P, (first + (uint64_t)step) << 6, 1, large_page);
   end_cycle();
-  idle(6);
+  idle(CORR_WAIT);
   snprintf(text, sizeof text, "%s: correlation candidates", name);
   expect_value((uint64_t)outstanding(), (uint64_t)learns, text);
   if (!learns) return;
@@ -1598,7 +1724,7 @@ static void test_disable(void) {
   write_cycle(0x008, SPATIAL_ONLY);
   spatial_fillers(64);
   touch(PC_P, SPATIAL_R2 + 5, 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_replay(SPATIAL_R2, "disable: generation kept");
 
   // R1's write is still buffered when the disable acts
@@ -1611,7 +1737,7 @@ static void test_disable(void) {
   write_cycle(0x008, SPATIAL_ONLY);
   idle(5);
   touch(PC_P, SPATIAL_R2 + 5, 0);
-  idle(4);
+  idle(SPATIAL_WAIT);
   expect_replay(SPATIAL_R2, "disable: buffered write kept");
 
   // With the table full, four writes in q + 4 .. q + 7 fill the buffer. The
@@ -1642,7 +1768,7 @@ static void test_disable(void) {
   idle(10);
   write_cycle(0x008, CORR_ONLY);
   touch(PC_P, CORR_BASE, 1);
-  idle(6);
+  idle(CORR_WAIT);
   expect_value((uint64_t)outstanding(), 1, "disable: correlation history and table kept");
   expect(issue_from(CORR_BASE + 1, 3, 1) == 0, "disable: successor learned across the disable");
 
@@ -1650,8 +1776,9 @@ static void test_disable(void) {
   start_after_sweep(SPATIAL_ONLY, 1);
   spatial_learn();
   spatial_fillers(64);
+  uint64_t p = m.cycle;
   touch(PC_P, SPATIAL_R2 + 5, 0);
-  idle(3);
+  idle_until(p + 6);
   expect_value((uint64_t)outstanding(), 5, "disable: replay before the disable");
   write_cycle(0x008, SPATIAL_OFF);
   expect_value((uint64_t)outstanding(), 0, "disable: candidates become optional");
@@ -1829,9 +1956,11 @@ int main(void) {
   test_spatial_replay();
   test_spatial_buffer();
   test_spatial_pairs();
+  test_spatial_apply();
   test_corr_distance();
   test_corr_same_index();
   test_corr_exit();
+  test_corr_due();
   test_sweep();
   test_covered_footprint();
   test_covered_intake();
