@@ -1458,6 +1458,66 @@ static void test_corr_due(void) {
   }
 }
 
+// Epochs of 1,024 hits with 40 useless correlation requests each bring the
+// engine to level 0
+static void corr_level0(void) {
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  write_cycle(0x008, CORR_ONLY);
+  write_cycle(0x028, 0x04001020);  // level-0 shift 1
+  write_cycle(0x164, 0x10201);     // level 0 at distance 1
+  for (int epoch = 0; epoch < 2; epoch++) {
+    for (int cycle = 0; cycle < 1024; cycle++) {
+      filler(0);
+      uint64_t line = 0x3000000 + filler_index;
+      if (cycle < 40) apf_model_issue(line, 0, 3, 1);
+      if (cycle > 0 && cycle <= 40) apf_model_feedback(0, line - 1, 3, 0, 0);
+      end_cycle();
+    }
+  }
+  idle(SWEEP_DONE_CYCLES);
+  corr_forget();
+}
+
+// Learns base -> base + 1 at distance 1, without a prediction on the way
+static void corr_learn(uint64_t base) {
+  touch(PC_P, base, 1);
+  touch(PC_P, base + 1, 1);
+  touch(PC_P, base + 2, 1);
+  idle(10);
+}
+
+// At level 0 with shift 1 the first prediction passes. A second one ended by
+// a flush in its due cycle leaves the counter, so the third is suppressed.
+// Each uses a line pair of its own because an older candidate may still be
+// the output register kept across the flush.
+static void test_corr_due_sampling(void) {
+  uint64_t first = CORR_BASE + 0x100, second = CORR_BASE + 0x200, third = CORR_BASE + 0x300;
+  for (int late = 0; late <= 1; late++) {
+    corr_level0();
+    expect_value((uint64_t)apf_model_level(3), 0, "corr sampling: level 0");
+    corr_learn(first);
+    corr_learn(second);
+    corr_forget();
+    touch(PC_P, first, 1);
+    idle(20);
+    uint64_t p = m.cycle;
+    touch(PC_P, second, 1);
+    idle_until(p + 4 + CORR_DUE_NEAR_CYCLES - 1 + (uint64_t)late);
+    write_cycle(0x00C, 0x1);
+    idle(SWEEP_DONE_CYCLES);
+    corr_learn(third);
+    corr_forget();
+    touch(PC_P, third, 1);
+    idle(CORR_WAIT);
+    int error = issue_from(third + 1, 3, 1);
+    expect(late ? error == 0 : error != 0,
+           late ? "corr sampling: a prediction due before the flush moves the counter"
+                : "corr sampling: a prediction ended by the flush does not move the counter");
+  }
+}
+
 // TABLE SWEEP
 static void test_sweep(void) {
   uint32_t data;
@@ -1961,6 +2021,7 @@ int main(void) {
   test_corr_same_index();
   test_corr_exit();
   test_corr_due();
+  test_corr_due_sampling();
   test_sweep();
   test_covered_footprint();
   test_covered_intake();
