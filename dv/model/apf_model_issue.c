@@ -363,9 +363,9 @@ static void prediction_merge(prediction_t *prediction, int source, int conf, int
 }
 
 // Candidates made after a disable by an access that left before it, in its
-// apply or due cycle
+// due cycle
 static int disable_tail(int engine) {
-  uint64_t tail = engine == APF_ENG_SPATIAL ? SPATIAL_APPLY_CYCLES : engine == APF_ENG_CORR ? CORR_DUE_FAR_CYCLES : 0;
+  uint64_t tail = engine == APF_ENG_SPATIAL ? SPATIAL_DUE_CYCLES : engine == APF_ENG_CORR ? CORR_DUE_FAR_CYCLES : 0;
   return m.disabled_once[engine] && m.cycle <= m.disable_cycle[engine] + tail;
 }
 

@@ -26,6 +26,7 @@ void spatial_clear(void) {
   m.pattern_buffered = 0;
   m.pattern_read_pending = 0;
   m.spatial_left_count = 0;
+  m.spatial_due_count = 0;
 }
 
 // ACTIVE GENERATION TABLE
@@ -84,7 +85,8 @@ static void spatial_access(const spatial_left_t *left, allocation_t *allocation)
 }
 
 // TRIGGER
-// Nearest offsets first, the higher one first on equal distance
+// Nearest offsets first, the higher one first on equal distance. The burst
+// waits for the sample cycle c + 5 and the due cycle c + 6.
 static void spatial_trigger(const allocation_t *allocation, uint32_t pattern) {
   const spatial_left_t *settings = &allocation->settings;
   int distance = (int)APF_GET(settings->row, APF_ROW_DISTANCE);
@@ -98,14 +100,44 @@ static void spatial_trigger(const allocation_t *allocation, uint32_t pattern) {
         offsets[count++] = pair[i];
   }
   if (count == 0) return;
-  if (settings->sampled && level0_step(APF_ENG_SPATIAL, settings->shift)) return;
-
-  for (int i = 0; i < count; i++) {
-    uint64_t line = ((allocation->region << REGION_SHIFT) | (uint64_t)offsets[i]) & LINE_MASK;
-    candidate_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, settings->fill);
-    if (m.exact) prediction_add(line, APF_ENG_SPATIAL, SPATIAL_CONF, settings->fill);
+  if (m.spatial_due_count == SPATIAL_DUE_SLOTS) {
+    model_fail("spatial: more than %d triggers waiting", SPATIAL_DUE_SLOTS);
+    return;
   }
-  m.last_event = m.cycle;
+
+  spatial_due_t *due = &m.spatial_due[(m.spatial_due_head + m.spatial_due_count++) % SPATIAL_DUE_SLOTS];
+  due->leave = settings->leave;
+  due->count = count;
+  for (int i = 0; i < count; i++)
+    due->line[i] = ((allocation->region << REGION_SHIFT) | (uint64_t)offsets[i]) & LINE_MASK;
+  due->fill = settings->fill;
+  due->sampled = settings->sampled;
+  due->shift = settings->shift;
+  due->suppressed = 0;
+}
+
+// A flush in c + 3 to c + 5 has emptied the list before the counter moves, and
+// one in c + 6 after it moved
+static void spatial_release(void) {
+  for (int i = 0; i < m.spatial_due_count; i++) {
+    spatial_due_t *due = &m.spatial_due[(m.spatial_due_head + i) % SPATIAL_DUE_SLOTS];
+    if (due->leave + SPATIAL_SAMPLE_CYCLES == m.cycle && due->sampled)
+      due->suppressed = level0_step(APF_ENG_SPATIAL, due->shift);
+  }
+
+  while (m.spatial_due_count > 0) {
+    const spatial_due_t *due = &m.spatial_due[m.spatial_due_head];
+    if (due->leave + SPATIAL_DUE_CYCLES > m.cycle) break;
+    if (due->leave + SPATIAL_DUE_CYCLES < m.cycle) model_fail("spatial: candidates released late");
+    m.spatial_due_head = (m.spatial_due_head + 1) % SPATIAL_DUE_SLOTS;
+    m.spatial_due_count--;
+    if (due->suppressed) continue;
+    for (int i = 0; i < due->count; i++) {
+      candidate_add(due->line[i], APF_ENG_SPATIAL, SPATIAL_CONF, due->fill);
+      if (m.exact) prediction_add(due->line[i], APF_ENG_SPATIAL, SPATIAL_CONF, due->fill);
+    }
+    m.last_event = m.cycle;
+  }
 }
 
 // PATTERN HISTORY PORT AND WRITE BUFFER
@@ -172,6 +204,7 @@ static void spatial_leave(const intake_t *entry) {
 void spatial_cycle(void) {
   allocation_t allocation;
   memset(&allocation, 0, sizeof allocation);
+  spatial_release();
   spatial_apply(&allocation);
   pattern_port(&allocation);
 

@@ -40,6 +40,9 @@
 #define CORR_HISTORY 64
 #define CORR_CONF 1
 #define SPATIAL_APPLY_CYCLES 2  // applied in c + 2
+#define SPATIAL_SAMPLE_CYCLES 5 // level-0 counter moves in c + 5
+#define SPATIAL_DUE_CYCLES 6    // candidates due at the end of c + 6
+#define SPATIAL_DUE_SLOTS 8
 #define SPATIAL_LEFT_SLOTS 4    // accesses of c - 1 and c - 2 not yet applied
 #define CORR_DUE_NEAR_CYCLES 3  // candidates due at the end of c + 3 at distance 1
 #define CORR_DUE_FAR_CYCLES 4   // and of c + 4 at larger distances
@@ -72,10 +75,6 @@
 #define STREAM_ACTIVE_STICKY 1          // 0 clears active when conf falls below a raised C
 
 // Spatial engine readings
-// The second of a pair is applied after the first, so when a covered first
-// finds no entry, an uncovered second of its region allocates. An allocation
-// applied in f - 1 has been applied before the flush, so its read in f still
-// returns the table as it was and may trigger (and move the level-0 counter).
 // A pattern write drop is counted in the apply cycle with its leave as the
 // event cycle, so a counter read in the two cycles after the leave returns
 // the count without it.
@@ -91,7 +90,7 @@
 // A disable empties the burst FIFO without counting, so a candidate of an
 // access older than 8 cycles can be lost as well when it still waits there.
 // Candidates that an access which left before the disable makes after it, in
-// its apply or due cycle, may issue or not.
+// its due cycle, may issue or not.
 #define DISABLE_FREES_ALL_CANDIDATES 1  // 0 frees only those of the last 8 cycles' accesses
 
 // ENGINE COUNTER SLOTS
@@ -174,6 +173,17 @@ typedef struct {
   int sampled;  // adaptive at level 0
   uint32_t shift;
 } spatial_left_t;
+
+// Spatial trigger waiting for its sample and due cycles
+typedef struct {
+  uint64_t leave;
+  uint64_t line[REGION_LINES];
+  int count;
+  int fill;
+  int sampled;
+  uint32_t shift;
+  int suppressed;
+} spatial_due_t;
 
 // Correlation prediction waiting for its due cycle
 typedef struct {
@@ -292,6 +302,9 @@ typedef struct {
   int pattern_read_pending;  // an allocation of the last cycle reads the port now
   spatial_left_t spatial_left[SPATIAL_LEFT_SLOTS];
   int spatial_left_count;
+  spatial_due_t spatial_due[SPATIAL_DUE_SLOTS];
+  int spatial_due_head;
+  int spatial_due_count;
 
   // CORRELATION ENGINE
   successor_t successor[CORR_ENTRIES];

@@ -1098,9 +1098,9 @@ static void test_stream_sampling(void) {
 
 // ENGINES AFTER THE TABLE SWEEP
 // Idle cycles after a trigger's own cycle until its candidates can issue: an
-// access of cycle p leaves in p + 4, a spatial access is applied in p + 6 and
-// correlation candidates are due in p + 7 or p + 8
-#define SPATIAL_WAIT 6
+// access of cycle p leaves in p + 4, spatial candidates are due in p + 10 and
+// correlation candidates in p + 7 or p + 8
+#define SPATIAL_WAIT 10
 #define CORR_WAIT 8
 
 #define SPATIAL_ONLY 0xF43u
@@ -1227,8 +1227,8 @@ static void test_spatial_buffer(void) {
 }
 
 // Two accesses of one region leave together in p + 4, so the trigger of
-// p + 1 leaves in p + 5 and is applied in p + 7. Two regions leave one a cycle
-// and the trigger is applied in p + 8.
+// p + 1 leaves in p + 5 and its candidates are due in p + 11. Two regions
+// leave one a cycle and the candidates are due in p + 12.
 static void test_spatial_pairs(void) {
   for (int paired = 0; paired <= 1; paired++) {
     start_after_sweep(SPATIAL_ONLY, 1);
@@ -1241,12 +1241,12 @@ static void test_spatial_pairs(void) {
     apf_model_train(1, PC_Q, second << 6, 0, 0);
     end_cycle();
     touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
-    idle_until(p + 7);
+    idle_until(p + 11);
     expect_value((uint64_t)outstanding(), paired ? 5 : 0,
-                 paired ? "pairs: one region leaves together, trigger applied in p + 7"
-                        : "pairs: two regions leave one a cycle, nothing in p + 7");
+                 paired ? "pairs: one region leaves together, trigger due in p + 11"
+                        : "pairs: two regions leave one a cycle, nothing in p + 11");
     end_cycle();
-    expect_value((uint64_t)outstanding(), 5, "pairs: trigger applied in p + 8 at the latest");
+    expect_value((uint64_t)outstanding(), 5, "pairs: trigger due in p + 12 at the latest");
   }
 
   // Accesses of two regions still leave two a cycle while the engine is
@@ -1313,6 +1313,61 @@ static void test_spatial_apply(void) {
   idle(SPATIAL_WAIT);
   expect_value((uint64_t)outstanding(), 0, "apply: candidates after the disable are optional");
   expect(issue_from(spatial_line(SPATIAL_R2, 6), 2, 2) == 0, "apply: optional candidate may issue");
+}
+
+// Epochs of 1,024 hits with 40 useless requests of the engine each bring it
+// to level 0, with level-0 shift 1
+static void engine_level0(int engine, uint32_t ctrl, uint32_t level0_row) {
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  write_cycle(0x008, ctrl);
+  write_cycle(0x028, 0x04001020);
+  write_cycle(0x100 + 0x20 * (uint32_t)engine + 4, level0_row);
+  for (int epoch = 0; epoch < 2; epoch++) {
+    for (int cycle = 0; cycle < 1024; cycle++) {
+      filler(0);
+      uint64_t line = 0x3000000 + filler_index;
+      if (cycle < 40) apf_model_issue(line, 0, engine, 1);
+      if (cycle > 0 && cycle <= 40) apf_model_feedback(0, line - 1, engine, 0, 0);
+      end_cycle();
+    }
+  }
+  idle(SWEEP_DONE_CYCLES);
+}
+
+// At level 0 with shift 1 the first trigger passes. A second one, leaving in
+// c, is ended by a flush in c + 5 without moving the counter, so the third is
+// suppressed. A flush in c + 6 loses its burst after the counter moved.
+static void test_spatial_due_sampling(void) {
+  for (int late = 0; late <= 1; late++) {
+    engine_level0(2, SPATIAL_ONLY, 0x10410);
+    expect_value((uint64_t)apf_model_level(2), 0, "spatial sampling: level 0");
+    for (int trigger = 0; trigger < 3; trigger++) {
+      // The pattern of the first learning still holds for the second trigger,
+      // and learning again would trigger in R1 itself
+      if (trigger != 1) {
+        spatial_learn();
+        spatial_fillers(64);
+      }
+      idle(20);
+      uint64_t region = SPATIAL_R2 + 0x1000 * (uint64_t)trigger;
+      uint64_t p = m.cycle;
+      touch(PC_P, spatial_line(region, 5), 0);
+      if (trigger == 1) {
+        idle_until(p + 4 + SPATIAL_SAMPLE_CYCLES - 1 + (uint64_t)late);
+        write_cycle(0x00C, 0x1);
+        idle(SWEEP_DONE_CYCLES);
+        continue;
+      }
+      idle(SPATIAL_WAIT);
+      if (trigger == 0) continue;
+      int error = issue_from(spatial_line(region, 6), 2, 2);
+      expect(late ? error == 0 : error != 0,
+             late ? "spatial sampling: a flush in c + 6 comes after the counter moved"
+                  : "spatial sampling: a flush in c + 5 ends the trigger before the counter moves");
+    }
+  }
 }
 
 // CORRELATION ENGINE
@@ -1458,25 +1513,8 @@ static void test_corr_due(void) {
   }
 }
 
-// Epochs of 1,024 hits with 40 useless correlation requests each bring the
-// engine to level 0
 static void corr_level0(void) {
-  start(0);
-  filler_index = 0;
-  write_cycle(0x020, 1024);
-  write_cycle(0x008, CORR_ONLY);
-  write_cycle(0x028, 0x04001020);  // level-0 shift 1
-  write_cycle(0x164, 0x10201);     // level 0 at distance 1
-  for (int epoch = 0; epoch < 2; epoch++) {
-    for (int cycle = 0; cycle < 1024; cycle++) {
-      filler(0);
-      uint64_t line = 0x3000000 + filler_index;
-      if (cycle < 40) apf_model_issue(line, 0, 3, 1);
-      if (cycle > 0 && cycle <= 40) apf_model_feedback(0, line - 1, 3, 0, 0);
-      end_cycle();
-    }
-  }
-  idle(SWEEP_DONE_CYCLES);
+  engine_level0(3, CORR_ONLY, 0x10201);
   corr_forget();
 }
 
@@ -1682,14 +1720,14 @@ static void test_covered_intake(void) {
   }
   expect_read(0x290, 2, "covered intake: covered accesses that find the FIFO full are counted");
 
-  // A covered access pairs only with an access of its own region. The trigger
-  // is applied in p + 6 when it is the second of a pair and in p + 7 after an
-  // access of another region.
+  // A covered access pairs only with an access of its own region. The
+  // trigger's candidates are due in p + 10 when it is the second of a pair and
+  // in p + 11 after an access of another region.
   for (int variant = 0; variant < 3; variant++) {
     static const char *names[3][2] = {
-        {"covered pairs: two regions, nothing in p + 6", "covered pairs: two regions, trigger applied in p + 7"},
-        {"covered pairs: one region, nothing in p + 6", "covered pairs: one region, trigger of p + 1 applied in p + 7"},
-        {"covered pairs: covered first allocates nothing, its pair's second allocates in p + 6",
+        {"covered pairs: two regions, nothing in p + 10", "covered pairs: two regions, trigger due in p + 11"},
+        {"covered pairs: one region, nothing in p + 10", "covered pairs: one region, trigger of p + 1 due in p + 11"},
+        {"covered pairs: covered first allocates nothing, its pair's second allocates, due in p + 10",
          "covered pairs: second of the pair triggers"},
     };
     uint64_t region = loop_line(2) & ~31ull;
@@ -1714,8 +1752,8 @@ static void test_covered_intake(void) {
       apf_model_train(1, PC_P, (region + 5) << 6, 0, 0);
       end_cycle();
     }
-    uint64_t applied = variant == 2 ? p + 6 : p + 7;
-    idle_until(applied - 1);
+    uint64_t due = variant == 2 ? p + 10 : p + 11;
+    idle_until(due - 1);
     expect_value((uint64_t)outstanding(), 0, names[variant][0]);
     end_cycle();
     expect_value((uint64_t)outstanding(), 5, names[variant][1]);
@@ -1838,7 +1876,7 @@ static void test_disable(void) {
   spatial_fillers(64);
   uint64_t p = m.cycle;
   touch(PC_P, SPATIAL_R2 + 5, 0);
-  idle_until(p + 6);
+  idle_until(p + 10);
   expect_value((uint64_t)outstanding(), 5, "disable: replay before the disable");
   write_cycle(0x008, SPATIAL_OFF);
   expect_value((uint64_t)outstanding(), 0, "disable: candidates become optional");
@@ -2017,6 +2055,7 @@ int main(void) {
   test_spatial_buffer();
   test_spatial_pairs();
   test_spatial_apply();
+  test_spatial_due_sampling();
   test_corr_distance();
   test_corr_same_index();
   test_corr_exit();
