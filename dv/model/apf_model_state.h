@@ -77,7 +77,8 @@
 // Spatial engine readings
 // A pattern write drop is counted in the apply cycle with its leave as the
 // event cycle, so a counter read in the two cycles after the leave returns
-// the count without it.
+// the count without it. A trigger whose access left before a disable still
+// moves the level-0 counter in c + 5.
 
 // Correlation engine readings
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
