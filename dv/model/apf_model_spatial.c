@@ -7,6 +7,7 @@
 
 typedef struct {
   int allocated;
+  int slot;
   uint64_t region;
   int trigger;
   uint32_t read_index;
@@ -18,7 +19,7 @@ typedef struct {
 
 static uint32_t pattern_index(uint32_t hash, int offset) { return ((hash & 0x3Fu) << REGION_SHIFT) | (uint32_t)offset; }
 
-static uint32_t pattern_tag(uint32_t hash) { return (hash >> 6) & 0x3Fu; }
+static uint32_t pattern_tag(uint32_t hash) { return (hash >> 6) & 0x1Fu; }
 
 void spatial_clear(void) {
   memset(m.generation, 0, sizeof m.generation);
@@ -61,11 +62,14 @@ static void spatial_access(const spatial_left_t *left, allocation_t *allocation)
     return;
   }
 
-  generation_t *generation = &m.generation[generation_victim()];
+  int slot = generation_victim();
+  generation_t *generation = &m.generation[slot];
   if (generation->valid) {
+    uint32_t shared = generation->footprint & generation->prior & ~(1u << generation->trigger);
     allocation->has_write = 1;
     allocation->write.index = pattern_index(generation->hash, generation->trigger);
     allocation->write.entry.valid = 1;
+    allocation->write.entry.confirmed = generation->has_prior && shared != 0;
     allocation->write.entry.tag = pattern_tag(generation->hash);
     allocation->write.entry.pattern = generation->footprint;
   }
@@ -74,9 +78,12 @@ static void spatial_access(const spatial_left_t *left, allocation_t *allocation)
   generation->hash = entry->hash;
   generation->trigger = offset;
   generation->footprint = 1u << offset;
+  generation->has_prior = 0;
+  generation->prior = 0;
   generation->used = ++m.generation_clock;
 
   allocation->allocated = 1;
+  allocation->slot = slot;
   allocation->region = region;
   allocation->trigger = offset;
   allocation->settings = *left;
@@ -167,7 +174,10 @@ static void pattern_port(const allocation_t *allocation) {
   pattern_t read = m.pattern[allocation->read_index];
   for (int i = 0; i < m.pattern_buffered; i++)
     if (m.pattern_buffer[i].index == allocation->read_index) read = m.pattern_buffer[i].entry;
-  if (read.valid && read.tag == allocation->read_tag) spatial_trigger(allocation, read.pattern);
+  if (!read.valid || read.tag != allocation->read_tag) return;
+  m.generation[allocation->slot].has_prior = 1;
+  m.generation[allocation->slot].prior = read.pattern;
+  if (read.confirmed) spatial_trigger(allocation, read.pattern);
 }
 
 // APPLY

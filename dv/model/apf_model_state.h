@@ -79,6 +79,10 @@
 // event cycle, so a counter read in the two cycles after the leave returns
 // the count without it. A trigger whose access left before a disable still
 // moves the level-0 counter in c + 5.
+// The prior pattern is stored with the allocation's read, which the model
+// makes in the apply cycle. No generation can end before its read returns,
+// because a new entry is the most recently used of 64 and two accesses a
+// cycle cannot age it to the LRU.
 
 // Correlation engine readings
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
@@ -151,11 +155,14 @@ typedef struct {
   uint32_t hash;
   int trigger;
   uint32_t footprint;
+  int has_prior;  // the allocation's read was valid with a matching tag
+  uint32_t prior;
   uint64_t used;
 } generation_t;
 
 typedef struct {
   int valid;
+  int confirmed;
   uint32_t tag;
   uint32_t pattern;
 } pattern_t;

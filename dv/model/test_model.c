@@ -1108,6 +1108,8 @@ static void test_stream_sampling(void) {
 #define CORR_ONLY 0xF83u
 #define SPATIAL_R1 0x300000ull
 #define SPATIAL_R2 0x310000ull
+#define SPATIAL_R3 0x320000ull
+#define SPATIAL_R4 0x330000ull
 #define SPATIAL_FILL 0x400000ull
 #define PC_P 0x4A8Cull
 #define PC_Q 0x7130ull
@@ -1133,6 +1135,17 @@ static void spatial_learn(void) {
 
 static void spatial_fillers(int count) {
   for (int i = 0; i < count; i++) touch(PC_Q, SPATIAL_FILL + 32 * (uint64_t)i, 0);
+}
+
+// A first generation of R1 ended by 64 fillers, then R1 again, which reads that
+// pattern as its prior. Touching 63 fillers in between leaves the 64th as the
+// LRU entry for R1 to replace, so the table then holds R1 and the first 63
+// fillers, and spatial_fillers(n) ends R1 as it would from an empty table.
+static void spatial_relearn(void) {
+  spatial_learn();
+  spatial_fillers(64);
+  spatial_fillers(63);
+  spatial_learn();
 }
 
 // Distance 16 and 4 x 4 candidates: 6, 3, 9, 1, 20 in distance order, the
@@ -1163,7 +1176,7 @@ static void test_spatial_replay(void) {
   };
   for (int c = 0; c < 3; c++) {
     start_after_sweep(SPATIAL_ONLY, 1);
-    spatial_learn();
+    spatial_relearn();
     spatial_fillers(cases[c].fillers);
     idle(cases[c].gap);
     expect_value((uint64_t)outstanding(), 0, "spatial: no trigger while learning");
@@ -1174,7 +1187,7 @@ static void test_spatial_replay(void) {
 
   // Order is checked
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
   idle(SPATIAL_WAIT);
@@ -1183,7 +1196,7 @@ static void test_spatial_replay(void) {
 
   // Another PC, or the same PC at another offset, finds no pattern
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   touch(PC_Q + 0x100, spatial_line(SPATIAL_R2, 5), 0);
   touch(PC_P, spatial_line(SPATIAL_R2 + 32, 6), 0);
@@ -1193,7 +1206,7 @@ static void test_spatial_replay(void) {
   // Distance 2 and degree 1 leave 6 and 3
   start_after_sweep(SPATIAL_ONLY, 1);
   write_cycle(0x14C, 0x10102);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
   idle(SPATIAL_WAIT);
@@ -1202,12 +1215,82 @@ static void test_spatial_replay(void) {
   expect(issue_from(spatial_line(SPATIAL_R2, 3), 2, 2) == 0, "spatial: distance 2 second line");
 }
 
+// CONFIRMED PATTERNS
+// PC_P ^ 0x100 differs from P in h[6], and PC_P ^ 0x2000 in h[11] only, with
+// the same index as P at one trigger offset
+#define PC_P_TAG6 (PC_P ^ 0x100ull)
+#define PC_P_BIT11 (PC_P ^ 0x2000ull)
+
+// One generation with trigger offset 5, ended by 64 fillers
+static void spatial_generation(uint64_t pc, uint64_t region, int first, int second) {
+  touch(pc, spatial_line(region, 5), 1);
+  touch(pc, spatial_line(region, first), 1);
+  if (second >= 0) touch(pc, spatial_line(region, second), 1);
+  spatial_fillers(64);
+}
+
+static int spatial_trigger_count(uint64_t pc, uint64_t region) {
+  touch(pc, spatial_line(region, 5), 0);
+  idle(SPATIAL_WAIT);
+  return outstanding();
+}
+
+static void test_spatial_confirm(void) {
+  // The first generation is stored but not replayed, and R2 reads it as prior
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_generation(PC_P, SPATIAL_R1, 9, 20);
+  expect_value((uint64_t)spatial_trigger_count(PC_P, SPATIAL_R2), 0, "confirm: first generation not replayed");
+  touch(PC_P, spatial_line(SPATIAL_R2, 9), 1);
+  spatial_fillers(64);
+  expect_value((uint64_t)spatial_trigger_count(PC_P, SPATIAL_R4), 1, "confirm: second footprint replayed");
+  expect(issue_from(spatial_line(SPATIAL_R4, 9), 2, 2) == 0, "confirm: shared line 9 replayed");
+
+  // A second generation that shares line 9 confirms, and the third trigger
+  // replays the second footprint
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_generation(PC_P, SPATIAL_R1, 9, -1);
+  spatial_generation(PC_P, SPATIAL_R3, 20, 9);
+  expect_value((uint64_t)spatial_trigger_count(PC_P, SPATIAL_R2), 2, "confirm: third trigger replays");
+  expect(issue_from(spatial_line(SPATIAL_R2, 9), 2, 2) == 0, "confirm: shared line first");
+  expect(issue_from(spatial_line(SPATIAL_R2, 20), 2, 2) == 0, "confirm: line of the second footprint only");
+
+  // A replay that the next generation does not follow loses the confirmation
+  spatial_fillers(64);
+  expect_value((uint64_t)spatial_trigger_count(PC_P, SPATIAL_R4), 0, "confirm: unfollowed replay unconfirms");
+
+  // Sharing only the trigger offset stays unconfirmed
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_generation(PC_P, SPATIAL_R1, 9, -1);
+  spatial_generation(PC_P, SPATIAL_R3, 20, -1);
+  expect_value((uint64_t)spatial_trigger_count(PC_P, SPATIAL_R2), 0, "confirm: trigger line alone does not confirm");
+
+  // A tag mismatch in h[6] gives no prior, while h[11] is not part of the tag
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_generation(PC_P, SPATIAL_R1, 9, -1);
+  spatial_generation(PC_P_TAG6, SPATIAL_R3, 9, -1);
+  expect_value((uint64_t)spatial_trigger_count(PC_P_TAG6, SPATIAL_R2), 0, "confirm: tag mismatch gives no prior");
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_generation(PC_P, SPATIAL_R1, 9, -1);
+  spatial_generation(PC_P_BIT11, SPATIAL_R3, 9, -1);
+  expect_value((uint64_t)spatial_trigger_count(PC_P_BIT11, SPATIAL_R2), 1, "confirm: tag is h[10:6]");
+
+  // The sweep clears the confirmed entry, so one more generation has no prior
+  start_after_sweep(SPATIAL_ONLY, 1);
+  spatial_generation(PC_P, SPATIAL_R1, 9, -1);
+  spatial_generation(PC_P, SPATIAL_R3, 9, -1);
+  idle(20);
+  write_cycle(0x00C, 0x1);
+  idle(SWEEP_DONE_CYCLES);
+  spatial_generation(PC_P, SPATIAL_R1, 9, -1);
+  expect_value((uint64_t)spatial_trigger_count(PC_P, SPATIAL_R2), 0, "confirm: sweep clears confirmed");
+}
+
 // R1's write is the oldest of five written in consecutive cycles, each cycle's
 // port being taken by the previous allocation's read
 static void test_spatial_buffer(void) {
   for (int extra = 4; extra <= 5; extra++) {
     start_after_sweep(SPATIAL_ONLY, 1);
-    spatial_learn();
+    spatial_relearn();
     spatial_fillers(63 + extra);
     idle(20);
     touch(PC_P, spatial_line(SPATIAL_R2, 5), 0);
@@ -1232,7 +1315,7 @@ static void test_spatial_buffer(void) {
 static void test_spatial_pairs(void) {
   for (int paired = 0; paired <= 1; paired++) {
     start_after_sweep(SPATIAL_ONLY, 1);
-    spatial_learn();
+    spatial_relearn();
     spatial_fillers(64);
     idle(20);
     uint64_t p = m.cycle;
@@ -1253,7 +1336,7 @@ static void test_spatial_pairs(void) {
   // disabled, so the trigger of p + 1 leaves disabled in p + 5 and is discarded
   for (int disabled = 0; disabled <= 1; disabled++) {
     start_after_sweep(SPATIAL_ONLY, 1);
-    spatial_learn();
+    spatial_relearn();
     spatial_fillers(64);
     idle(20);
     apf_model_train(0, PC_Q, (SPATIAL_FILL + 32 * 70) << 6, 0, 0);
@@ -1303,7 +1386,7 @@ static void test_spatial_apply(void) {
   // An access that left before a disable is applied after it, and its
   // candidates may issue or not
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   idle(20);
   uint64_t p = m.cycle;
@@ -1347,7 +1430,7 @@ static void test_spatial_due_sampling(void) {
       // The pattern of the first learning still holds for the second trigger,
       // and learning again would trigger in R1 itself
       if (trigger != 1) {
-        spatial_learn();
+        spatial_relearn();
         spatial_fillers(64);
       }
       idle(20);
@@ -1592,7 +1675,7 @@ static void test_sweep(void) {
 
   // Learned patterns are gone after a flush
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   idle(20);
   write_cycle(0x00C, 0x1);
@@ -1659,11 +1742,21 @@ static void start_covered(uint32_t ctrl, int exact) {
   distinct_index = 0;
 }
 
+// A first generation for the pattern that a test replays. The 64 fillers end it
+// and fill the table, so the test's own 64 allocations replace them as they
+// would fill an empty table.
+static void covered_first_generation(uint64_t region, int offset, int shared) {
+  touch(PC_P, region + (uint64_t)offset, 1);
+  touch(PC_P, region + (uint64_t)shared, 1);
+  distinct_fillers(64);
+}
+
 // X is held when the covered access arrives as its oldest entry: the access
 // sets bit 7 and saves X from the next replacement, so P's touch at 9 lands in X
 static void test_covered_footprint(void) {
   uint64_t x = loop_line(2) & ~31ull;
   start_covered(STRIDE_SPATIAL, 1);
+  covered_first_generation(SPATIAL_R1, 2, 9);
   touch(PC_S, loop_line(0), 0);
   touch(PC_S, loop_line(1), 0);
   touch(PC_P, x + 2, 0);
@@ -1681,6 +1774,7 @@ static void test_covered_footprint(void) {
   // Covered accesses to regions not held leave the table as it was, so R1 is
   // still there for P's touch at 7
   start_covered(STRIDE_SPATIAL, 1);
+  covered_first_generation(SPATIAL_R1, 5, 9);
   spatial_learn();
   distinct_fillers(61);
   touch(PC_S, loop_line(0), 0);
@@ -1732,6 +1826,7 @@ static void test_covered_intake(void) {
     };
     uint64_t region = loop_line(2) & ~31ull;
     start_covered(STRIDE_SPATIAL, 1);
+    covered_first_generation(SPATIAL_R1, 5, 9);
     spatial_learn();
     touch(PC_S, loop_line(0), 0);
     touch(PC_S, loop_line(1), 0);
@@ -1815,7 +1910,7 @@ static void test_covered_region(void) {
 static void test_disable(void) {
   // The active generation table survives a disable
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   idle(10);
   write_cycle(0x008, SPATIAL_OFF);
   idle(10);
@@ -1827,7 +1922,7 @@ static void test_disable(void) {
 
   // R1's write is still buffered when the disable acts
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   idle(3);
   write_cycle(0x008, SPATIAL_OFF);
@@ -1872,7 +1967,7 @@ static void test_disable(void) {
 
   // Candidates of an access that left just before the disable may still issue
   start_after_sweep(SPATIAL_ONLY, 1);
-  spatial_learn();
+  spatial_relearn();
   spatial_fillers(64);
   uint64_t p = m.cycle;
   touch(PC_P, SPATIAL_R2 + 5, 0);
@@ -2052,6 +2147,7 @@ int main(void) {
   test_stream_exit();
   test_covered();
   test_spatial_replay();
+  test_spatial_confirm();
   test_spatial_buffer();
   test_spatial_pairs();
   test_spatial_apply();
