@@ -27,7 +27,7 @@ task automatic expect_range(input int unsigned addr, input int unsigned good,
 endtask
 
 task automatic test_apb_errors();
-  int unsigned unmapped[$] = '{'h038, 'h0FC, 'h118, 'h11C, 'h138, 'h13C, 'h140, 'h17C, 'h180,
+  int unsigned unmapped[$] = '{'h038, 'h0FC, 'h118, 'h11C, 'h138, 'h13C, 'h158, 'h17C, 'h180,
                                'h1FC, 'h224, 'h23C, 'h264, 'h27C, 'h320, 'h3FC, 'h44C, 'h47C,
                                'h480, 'h4FC, 'h500, 'h7FC, 'h800, 'hFFC};
   int unsigned read_only[$] = '{RegId, RegHwcfg, RegStatus, RegLevels, cnt_eng(0, CntIssued),
