@@ -960,7 +960,7 @@ module apf_stride
     )));
 
     a_push_covered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) s3_q[l].push |-> covered_o[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s3_q[l].push |-> s3_q[l].covered);
   end
 
   a_events_known :
