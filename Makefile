@@ -8,7 +8,7 @@ FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
-.PHONY: ci lint elab test unit model-test mutants traces clean
+.PHONY: ci lint elab test unit model-test mutants traces clean formal
 
 ci: lint elab test mutants
 
@@ -48,6 +48,12 @@ $(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
 
 include dv/sim.mk
+
+# FORMAL
+FORMAL_PROOFS := issue feedback train burst
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
 # MUTANTS
 mutants:

@@ -1,0 +1,85 @@
+// Formal harness of the two burst FIFO kinds at small depth.
+module apf_burst_formal
+  import apf_pkg::*;
+  import apf_formal_pkg::*;
+#(
+    localparam int unsigned OrderW = 2 * (RegionLines - 1),
+    localparam int unsigned LimitW = $clog2(4 * MaxDegree + 1)
+) (
+    input logic                       clk_i,
+    input logic                       enable_i,
+    input logic                       flush_i,
+    input logic                       tick_i,
+    input logic        [  AgeW-1:0]   age_limit_i,
+    input logic        [       1:0]   push_i,
+    input burst_t      [       1:0]   burst_i,
+    input logic                       cand_ready_i,
+    input logic                       spatial_push_i,
+    input logic        [ LineW-1:0]   spatial_trigger_i,
+    input logic        [OrderW-1:0]   spatial_order_i,
+    input logic        [LimitW-1:0]   spatial_limit_i,
+    input logic                       spatial_region_2m_i,
+    input fill_e                      spatial_fill_i,
+    input logic                       spatial_ready_i
+);
+
+  // RESET
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_n = !init_q;
+
+  // A burst holds one to MaxDegree candidates, a footprint at least one
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      if (push_i[k]) assume (burst_i[k].count >= DegW'(1) && burst_i[k].count <= DegW'(MaxDegree));
+    end
+    if (spatial_push_i) assume (spatial_order_i != '0 && spatial_limit_i != '0);
+  end
+
+  apf_burst #(
+      .Depth    (SmallCfg.BurstDepth),
+      .NumWrites(2)
+  ) u_burst (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .enable_i    (enable_i),
+      .flush_i     (flush_i),
+      .tick_i      (tick_i),
+      .age_limit_i (age_limit_i),
+      .push_i      (push_i),
+      .burst_i     (burst_i),
+      .cand_valid_o(),
+      .cand_o      (),
+      .cand_ready_i(cand_ready_i),
+      .drop_o      (),
+      .age_out_o   ()
+  );
+
+  apf_spatial_burst #(
+      .Depth(SmallCfg.BurstDepth)
+  ) u_spatial_burst (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .enable_i      (enable_i),
+      .flush_i       (flush_i),
+      .tick_i        (tick_i),
+      .age_limit_i   (age_limit_i),
+      .push_i        (spatial_push_i),
+      .trigger_line_i(spatial_trigger_i),
+      .order_i       (spatial_order_i),
+      .limit_i       (spatial_limit_i),
+      .region_2m_i   (spatial_region_2m_i),
+      .fill_i        (spatial_fill_i),
+      .cand_valid_o  (),
+      .cand_o        (),
+      .cand_ready_i  (spatial_ready_i),
+      .drop_o        (),
+      .age_out_o     ()
+  );
+
+endmodule

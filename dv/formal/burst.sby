@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS --top apf_burst_formal apf_pkg.sv apf_burst.sv apf_spatial_burst.sv apf_formal_pkg.sv apf_burst_props.sv apf_spatial_burst_props.sv apf_burst_bind.sv apf_burst_formal.sv
+prep -top apf_burst_formal
+
+[files]
+rtl/apf_pkg.sv
+rtl/apf_burst.sv
+rtl/apf_spatial_burst.sv
+dv/formal/apf_formal_pkg.sv
+dv/formal/apf_burst_props.sv
+dv/formal/apf_spatial_burst_props.sv
+dv/formal/apf_burst_bind.sv
+dv/formal/apf_burst_formal.sv
