@@ -446,3 +446,102 @@ not listed there, and it reports a listed test that passed.
 To debug one run, call the binary with the plusargs from the first line of its
 log and add ``+port_log``, which prints every training access, issue request,
 feedback event, APB transfer, mesh load change and reset with its cycle.
+
+Formal proofs
+-------------
+
+We prove the properties that simulation misses most easily on the units
+themselves, at small sizes, with SymbiYosys. ``make formal`` runs every proof
+and fails on any proof that fails, stays undecided or runs past 180 seconds.
+It prints one line per proof with the engine, the induction depth or PDR and
+the time. The proofs are unbounded: k-induction with smtbmc, or PDR with abc.
+A cover run beside each proof shows that its harness reaches the events the
+properties talk about (a line issued again after its fill, a full in-flight
+table, a level move, both lanes reaching the stride engine, a candidate from
+each burst FIFO), so no proof passes on an empty set of traces.
+
+Each harness in ``dv/formal`` instantiates one unit with a small ``cfg_t``
+(two recent-line filter entries, two pending entries, two in-flight entries,
+two recent-issue entries, burst FIFOs of two), holds the reset in the first
+cycle and leaves every other input free. The only assumptions are the port
+rules of the interface specification and the register ranges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Engine
+     - Time
+   * - ``issue.duplicate``
+     - ``apf_issue``
+     - A new request never carries a line that the L2 holds, that is in the
+       output register or that is among the last two lines loaded since the
+       last flush. A candidate line that is only ever proposed outside its
+       trigger's page or region is never issued.
+     - smtbmc bitwuzla, k = 6
+     - 12 s
+   * - ``issue.tokens``
+     - ``apf_issue``
+     - A request is loaded only while the in-flight count is below the cap
+       and the table size. The count never exceeds the table size and equals
+       the lines the L2 holds plus the output register, plus one for a fill
+       done of the previous cycle. A stalled request stays stable and is taken
+       within 4 cycles when ready is never low for more than 3 cycles in a row.
+     - smtbmc bitwuzla, k = 6
+     - 15 s
+   * - ``issue.progress``
+     - ``apf_issue``
+     - A pending entry leaves the queue within 16 times the largest age limit
+       in force since its write (32 cycles with the limit held at 1 or 2 ticks).
+     - smtbmc bitwuzla, k = 6
+     - 4 s
+   * - ``feedback``
+     - ``apf_feedback``
+     - Every level (``LEVELS`` and both generations) stays within 0 to 4,
+       moves one step at most, and moves again only after another epoch end.
+     - smtbmc yices, k = 12
+     - 3 s
+   * - ``train``
+     - ``apf_train``
+     - Both lanes are registered in every cycle, the demand and filtered
+       counts match the port, and every lane that survives a model of the
+       recent-line filter reaches the stride engine two cycles later with its
+       PC and address.
+     - smtbmc yices, k = 6
+     - 13 s
+   * - ``burst``
+     - ``apf_burst``, ``apf_spatial_burst``
+     - Every stride or stream candidate lies in its trigger's page or region.
+       Every spatial candidate lies in the trigger's 2 KiB region and is not
+       the trigger line.
+     - abc pdr
+     - 11 s
+
+The environment follows the L2's contract: a fill done names a line that the
+L2 holds, and a flush comes only while the L2 holds none. The progress and
+output proofs add a bound on ready (never low for more than 3 cycles in a
+row) and on the age limit (1 or 2 ticks). The feedback harness lets epoch
+ends come 8 cycles apart, far closer than the 512 cycles that the minimum
+epoch length allows, and keeps the mesh ceilings and the accuracy thresholds
+in range.
+
+The duplicate and region proofs watch one arbitrary fixed line, which stands
+for every line. The induction needs helper assertions that tie the watched
+line to the queue state (a line the L2 holds is in flight, a recent line is in
+the recent-issue filter, a pending line is in neither). They read internal
+signals and are proven with the properties. The token proof takes as given
+that no two in-flight entries hold one line, which the duplicate proof shows
+for every line.
+
+Every property is also written as a concurrent assertion for simulation. The
+modules and their ``bind`` statements are listed in ``dv/formal/props.f``,
+which the top-level testbench build includes. In simulation the duplicate
+check uses a full shadow of the lines the L2 holds, and the region check
+watches the first candidate after reset when it lies outside its region.
+
+The proofs do not cover the engines themselves. The burst proof takes the
+trigger line of each burst as given, so a wrong trigger line from an engine
+is left to the simulation against the reference model, and so is the rule
+that correlation candidates carry no region limit.

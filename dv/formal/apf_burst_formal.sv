@@ -6,21 +6,21 @@ module apf_burst_formal
     localparam int unsigned OrderW = 2 * (RegionLines - 1),
     localparam int unsigned LimitW = $clog2(4 * MaxDegree + 1)
 ) (
-    input logic                       clk_i,
-    input logic                       enable_i,
-    input logic                       flush_i,
-    input logic                       tick_i,
-    input logic        [  AgeW-1:0]   age_limit_i,
-    input logic        [       1:0]   push_i,
-    input burst_t      [       1:0]   burst_i,
-    input logic                       cand_ready_i,
-    input logic                       spatial_push_i,
-    input logic        [ LineW-1:0]   spatial_trigger_i,
-    input logic        [OrderW-1:0]   spatial_order_i,
-    input logic        [LimitW-1:0]   spatial_limit_i,
-    input logic                       spatial_region_2m_i,
-    input fill_e                      spatial_fill_i,
-    input logic                       spatial_ready_i
+    input logic                clk_i,
+    input logic                enable_i,
+    input logic                flush_i,
+    input logic                tick_i,
+    input logic   [  AgeW-1:0] age_limit_i,
+    input logic   [       1:0] push_i,
+    input burst_t [       1:0] burst_i,
+    input logic                cand_ready_i,
+    input logic                spatial_push_i,
+    input logic   [ LineW-1:0] spatial_trigger_i,
+    input logic   [OrderW-1:0] spatial_order_i,
+    input logic   [LimitW-1:0] spatial_limit_i,
+    input logic                spatial_region_2m_i,
+    input fill_e               spatial_fill_i,
+    input logic                spatial_ready_i
 );
 
   // RESET

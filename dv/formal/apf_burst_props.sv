@@ -10,10 +10,15 @@ module apf_burst_props
 
   logic in_region;
 
-  assign in_region = !cand_o.no_limit && same_region(cand_o.line, cand_o.trigger_line, cand_o.region_2m);
+  assign in_region = !cand_o.no_limit && same_region(
+      cand_o.line, cand_o.trigger_line, cand_o.region_2m
+  );
 
   // ASSERTIONS
 `ifdef FORMAL
+  c_cand :
+  cover property (@(posedge clk_i) rst_ni && cand_valid_o);
+
   f_cand_in_region :
   assert property (@(posedge clk_i) !rst_ni || !cand_valid_o || in_region);
 `else

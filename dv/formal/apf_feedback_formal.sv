@@ -3,15 +3,15 @@ module apf_feedback_formal
   import apf_pkg::*;
   import apf_formal_pkg::*;
 (
-    input logic                             clk_i,
-    input obs_t         [     NumLanes-1:0] lanes_s0_i,
-    input logic         [     NumLanes-1:0] epoch_end_i,
-    input logic                             issue_fire_i,
-    input engine_e                          issue_source_i,
-    input fill_e                            issue_fill_i,
-    input feedback_t                        feedback_i,
-    input logic         [        MeshW-1:0] mesh_load_i,
-    input settings_t                        settings_i
+    input logic                     clk_i,
+    input obs_t      [NumLanes-1:0] lanes_s0_i,
+    input logic      [NumLanes-1:0] epoch_end_i,
+    input logic                     issue_fire_i,
+    input engine_e                  issue_source_i,
+    input fill_e                    issue_fill_i,
+    input feedback_t                feedback_i,
+    input logic      [   MeshW-1:0] mesh_load_i,
+    input settings_t                settings_i
 );
 
   // RESET

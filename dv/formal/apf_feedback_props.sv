@@ -2,11 +2,11 @@
 module apf_feedback_props
   import apf_pkg::*;
 (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input logic [  NumLanes-1:0]                         epoch_end_i,
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic [  NumLanes-1:0]                             epoch_end_i,
     input logic [           1:0][NumEngines-1:0][LevelW-1:0] level_o,
-    input logic [NumEngines-1:0][    LevelW-1:0]         level_status_o
+    input logic [NumEngines-1:0][    LevelW-1:0]             level_status_o
 );
 
   localparam logic [LevelW-1:0] TopLevel = LevelW'(NumLevels - 1);
@@ -50,6 +50,9 @@ module apf_feedback_props
 
   // ASSERTIONS
 `ifdef FORMAL
+  c_level_moved :
+  cover property (@(posedge clk_i) rst_ni && moved != '0);
+
   f_level_range :
   assert property (@(posedge clk_i) !rst_ni || (&in_range && &slot_in_range));
 

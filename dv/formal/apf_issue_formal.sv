@@ -3,13 +3,13 @@ module apf_issue_formal
   import apf_pkg::*;
   import apf_formal_pkg::*;
 (
-    input logic                           clk_i,
-    input logic          [NumEngines-1:0] cand_valid_i,
-    input cand_t         [NumEngines-1:0] cand_i,
-    input settings_t                      settings_i,
-    input cmd_t                           cmd_i,
-    input logic                           issue_ready_i,
-    input feedback_t                      feedback_i
+    input logic                       clk_i,
+    input logic      [NumEngines-1:0] cand_valid_i,
+    input cand_t     [NumEngines-1:0] cand_i,
+    input settings_t                  settings_i,
+    input cmd_t                       cmd_i,
+    input logic                       issue_ready_i,
+    input feedback_t                  feedback_i
 );
 
   // RESET

@@ -5,18 +5,18 @@ module apf_issue_props
     parameter cfg_t Cfg = DefaultCfg,
     parameter int unsigned ReadyBound = 4  // the L2 raises ready within this many cycles (proofs only)
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic          [NumEngines-1:0] cand_valid_i,
-    input cand_t         [NumEngines-1:0] cand_i,
-    input logic          [NumEngines-1:0] cand_ready_o,
-    input settings_t                      settings_i,
-    input cmd_t                           cmd_i,
-    input logic                           issue_valid_o,
-    input logic                           issue_ready_i,
-    input issue_req_t                     issue_o,
-    input feedback_t                      feedback_i,
-    input logic          [ OutstandW-1:0] outstanding_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumEngines-1:0] cand_valid_i,
+    input cand_t [NumEngines-1:0] cand_i,
+    input logic [NumEngines-1:0] cand_ready_o,
+    input settings_t settings_i,
+    input cmd_t cmd_i,
+    input logic issue_valid_o,
+    input logic issue_ready_i,
+    input issue_req_t issue_o,
+    input feedback_t feedback_i,
+    input logic [OutstandW-1:0] outstanding_o,
     // Queue state, read only by the induction helpers of the proof
     input logic [Cfg.InflightEntries-1:0] inflight_valid_q,
     input logic [Cfg.InflightEntries-1:0] inflight_accepted_q,
@@ -236,6 +236,7 @@ module apf_issue_props
   logic watch_armed_q;
   logic [NumEngines-1:0] taken_outside;
   logic [NumEngines-1:0] taken_inside;
+  logic [LineW-1:0] pick_line_next;
   logic first_taken_q;
 
   always_comb begin
@@ -243,6 +244,10 @@ module apf_issue_props
       taken_outside[e] = cand_valid_i[e] && cand_ready_o[e] && !cand_i[e].no_limit &&
           !same_region(cand_i[e].line, cand_i[e].trigger_line, cand_i[e].region_2m);
       taken_inside[e] = cand_valid_i[e] && cand_ready_o[e] && !taken_outside[e];
+    end
+    pick_line_next = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      if (cand_ready_o[e]) pick_line_next = cand_i[e].line;
     end
   end
 
@@ -364,7 +369,8 @@ module apf_issue_props
     if (!flush && dup_recent_next && !recent_dup[dup_slot]) helpers_ok[2] = 1'b0;
     if (32'(dup_since_q) >= RecentEntries && dup_recent_q) helpers_ok[3] = 1'b0;
     if (pend_dup != '0 && (flight_dup != '0 || recent_dup != '0 || out_dup)) helpers_ok[4] = 1'b0;
-    if ((pend_dup & (pend_dup - 1'b1)) != '0 || (flight_dup & (flight_dup - 1'b1)) != '0) helpers_ok[5] = 1'b0;
+    if ((pend_dup & (pend_dup - 1'b1)) != '0 || (flight_dup & (flight_dup - 1'b1)) != '0)
+      helpers_ok[5] = 1'b0;
     if (pend_region != '0 || flight_region != '0) helpers_ok[6] = 1'b0;
     flight_count = '0;
     for (int i = 0; i < Cfg.InflightEntries; i++) begin
@@ -383,8 +389,9 @@ module apf_issue_props
         end
       end
     end
-    if (pick_valid_q && pick_q.line == watch_line_q &&
-        (pick_q.no_limit || same_region(pick_q.line, pick_q.trigger_line, pick_q.region_2m))) begin
+    if (pick_valid_q && pick_q.line == watch_line_q && (pick_q.no_limit || same_region(
+            pick_q.line, pick_q.trigger_line, pick_q.region_2m
+        ))) begin
       helpers_ok[8] = 1'b0;
     end
   end
@@ -412,7 +419,8 @@ module apf_issue_props
       end
       if (held_valid_q[h] && !found) token_ok[2] = 1'b0;
       for (int g = h + 1; g < HeldSlots; g++) begin
-        if (held_valid_q[h] && held_valid_q[g] && held_line_q[h] == held_line_q[g]) token_ok[3] = 1'b0;
+        if (held_valid_q[h] && held_valid_q[g] && held_line_q[h] == held_line_q[g])
+          token_ok[3] = 1'b0;
       end
     end
   end
@@ -441,6 +449,27 @@ module apf_issue_props
     assert property (@(posedge clk_i) !rst_ni || helpers_ok[k]);
   end
 
+  // Reachability: the watched line is issued again after its fill, the table
+  // fills up, and a watched out-of-region candidate is taken.
+  logic dup_issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dup_issued_q <= 1'b0;
+    end else if (dup_new) begin
+      dup_issued_q <= 1'b1;
+    end
+  end
+
+  c_reissue :
+  cover property (@(posedge clk_i) rst_ni && dup_new && dup_issued_q);
+
+  c_table_full :
+  cover property (@(posedge clk_i) rst_ni && 32'(outstanding_o) == TableEntries);
+
+  c_outside_taken :
+  cover property (@(posedge clk_i) rst_ni && |taken_outside && watch_line_q == pick_line_next);
+
   f_no_duplicate :
   assert property (@(posedge clk_i) !rst_ni || !dup_new || !(dup_held_q || dup_recent_q));
 
@@ -466,14 +495,20 @@ module apf_issue_props
   assert property (@(posedge clk_i) !rst_ni || request_age_q < WaitW'(ReadyBound));
 `else
   a_no_duplicate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_valid_o && (!$past(issue_valid_o) || $past(handshake))
-                   |-> !line_held && !line_recent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o && (!$past(
+      issue_valid_o
+  ) || $past(
+      handshake
+  )) |-> !line_held && !line_recent);
 
   a_load_below_cap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   new_request |-> $past(outstanding_o) < $past(settings_i.cap) &&
-                   32'($past(outstanding_o)) < TableEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_request |-> $past(
+      outstanding_o
+  ) < $past(
+      settings_i.cap
+  ) && 32'($past(
+      outstanding_o
+  )) < TableEntries);
 
   a_outstanding_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -482,7 +517,9 @@ module apf_issue_props
   a_tokens_conserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ##1 (OutstandW + 2)'(outstanding_o) - accounted == '0 ||
-                   (OutstandW + 2)'(outstanding_o) - accounted == (OutstandW + 2)'($past(fill_held)));
+                   (OutstandW + 2)'(outstanding_o) - accounted == (OutstandW + 2)'($past(
+      fill_held
+  )));
 
   a_out_of_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -490,11 +527,15 @@ module apf_issue_props
 
   a_output_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(issue_o));
+                   issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(
+      issue_o
+  ));
 
   a_output_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   handshake |=> !issue_valid_o || issue_o.line != $past(issue_o.line));
+                   handshake |=> !issue_valid_o || issue_o.line != $past(
+      issue_o.line
+  ));
 `endif
 
 endmodule

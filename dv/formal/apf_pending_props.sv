@@ -4,17 +4,17 @@ module apf_pending_props
 #(
     parameter cfg_t Cfg = DefaultCfg
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              tick_i,
-    input logic                              flush_i,
-    input logic [AgeW-1:0]                   age_limit_i,
-    input logic                              insert_i,
-    input logic [Cfg.PendingEntries-1:0]     insert_sel,
-    input logic [Cfg.PendingEntries-1:0]     valid_q,
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    tick_i,
+    input logic                                    flush_i,
+    input logic [              AgeW-1:0]           age_limit_i,
+    input logic                                    insert_i,
+    input logic [Cfg.PendingEntries-1:0]           insert_sel,
+    input logic [Cfg.PendingEntries-1:0]           valid_q,
     // Entry ages and the tick phase, read only by the induction helpers of the proof
     input logic [Cfg.PendingEntries-1:0][AgeW-1:0] age_q,
-    input logic [TickW-1:0]                  tick_count_q
+    input logic [             TickW-1:0]           tick_count_q
 );
 
   localparam int unsigned NumEntries = Cfg.PendingEntries;
@@ -72,8 +72,7 @@ module apf_pending_props
 `else
   for (genvar i = 0; i < NumEntries; i++) begin : g_residence
     a_residence :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     valid_q[i] |-> wait_q[i] <= bound[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[i] |-> wait_q[i] <= bound[i]);
   end
 `endif
 

@@ -13,10 +13,15 @@ module apf_spatial_burst_props
   assign in_region = !cand_o.no_limit && cand_o.source == EngSpatial &&
       cand_o.line[LineW-1:RegionOffW] == cand_o.trigger_line[LineW-1:RegionOffW] &&
       cand_o.line != cand_o.trigger_line &&
-      same_region(cand_o.line, cand_o.trigger_line, cand_o.region_2m);
+      same_region(
+      cand_o.line, cand_o.trigger_line, cand_o.region_2m
+  );
 
   // ASSERTIONS
 `ifdef FORMAL
+  c_cand :
+  cover property (@(posedge clk_i) rst_ni && cand_valid_o);
+
   f_cand_in_region :
   assert property (@(posedge clk_i) !rst_ni || !cand_valid_o || in_region);
 `else

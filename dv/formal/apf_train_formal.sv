@@ -3,11 +3,11 @@ module apf_train_formal
   import apf_pkg::*;
   import apf_formal_pkg::*;
 (
-    input logic                                   clk_i,
-    input train_lane_t [  NumLanes-1:0]           train_i,
-    input settings_t                              settings_i,
-    input logic        [  NumLanes-1:0]           covered_i,
-    input logic        [NumEngines-1:0][     1:0] intake_pop_i
+    input logic                              clk_i,
+    input train_lane_t [  NumLanes-1:0]      train_i,
+    input settings_t                         settings_i,
+    input logic        [  NumLanes-1:0]      covered_i,
+    input logic        [NumEngines-1:0][1:0] intake_pop_i
 );
 
   // RESET

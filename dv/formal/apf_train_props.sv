@@ -4,13 +4,13 @@ module apf_train_props
 #(
     parameter cfg_t Cfg = DefaultCfg
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input train_lane_t   [  NumLanes-1:0] train_i,
-    input settings_t                      settings_i,
-    input obs_t          [  NumLanes-1:0] lanes_s0_o,
-    input obs_t          [  NumLanes-1:0] stride_obs_o,
-    input train_events_t                  events_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input train_lane_t [NumLanes-1:0] train_i,
+    input settings_t settings_i,
+    input obs_t [NumLanes-1:0] lanes_s0_o,
+    input obs_t [NumLanes-1:0] stride_obs_o,
+    input train_events_t events_o,
     // Filter state, read only by the induction helper of the proof
     input logic [Cfg.FilterEntries-1:0][LineW-1:0] filter_line_q,
     input logic [Cfg.FilterEntries-1:0] filter_valid_q,
@@ -73,11 +73,11 @@ module apf_train_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      model_valid_q  <= '0;
+      model_valid_q   <= '0;
       survive_q       <= '0;
       stride_enable_q <= 1'b0;
     end else begin
-      model_valid_q  <= survive[1] ? {after0_valid, 1'b1} : after0_valid;
+      model_valid_q   <= survive[1] ? {after0_valid, 1'b1} : after0_valid;
       survive_q       <= survive;
       stride_enable_q <= settings_i.engine[EngStride].enable;
     end
@@ -126,6 +126,9 @@ module apf_train_props
   f_filter_model :
   assert property (@(posedge clk_i) !rst_ni || filter_same);
 
+  c_both_to_stride :
+  cover property (@(posedge clk_i) rst_ni && stride_obs_o[0].valid && stride_obs_o[1].valid);
+
   f_lanes_taken :
   assert property (@(posedge clk_i) !rst_ni || &taken);
 
@@ -137,15 +140,20 @@ module apf_train_props
 `else
   for (genvar i = 0; i < NumLanes; i++) begin : g_lane
     a_lane_taken :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ##1 lanes_s0_o[i].valid == $past(train_i[i].valid) &&
-                     (!lanes_s0_o[i].valid || lanes_s0_o[i].addr == $past(train_i[i].addr) &&
-                      lanes_s0_o[i].pc == $past(train_i[i].pc)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 lanes_s0_o[i].valid == $past(
+        train_i[i].valid
+    ) && (!lanes_s0_o[i].valid || lanes_s0_o[i].addr == $past(
+        train_i[i].addr
+    ) && lanes_s0_o[i].pc == $past(
+        train_i[i].pc
+    )));
 
     a_survivor_to_stride :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ##2 stride_obs_o[i].valid == $past(survive[i] && settings_i.engine[EngStride].enable) &&
-                     (!stride_obs_o[i].valid || stride_obs_o[i].addr == $past(train_i[i].addr, 2)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ##2 stride_obs_o[i].valid == $past(
+        survive[i] && settings_i.engine[EngStride].enable
+    ) && (!stride_obs_o[i].valid || stride_obs_o[i].addr == $past(
+        train_i[i].addr, 2
+    )));
   end
 
   a_counts :

@@ -1,9 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+cover: mode cover
+cover: depth 6
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top apf_burst_formal apf_pkg.sv apf_burst.sv apf_spatial_burst.sv apf_formal_pkg.sv apf_burst_props.sv apf_spatial_burst_props.sv apf_burst_bind.sv apf_burst_formal.sv

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 12
+prove: mode prove
+cover: mode cover
+cover: depth 20
+prove: depth 12
 
 [engines]
 smtbmc yices

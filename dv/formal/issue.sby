@@ -2,9 +2,12 @@
 duplicate
 tokens
 progress
+cover
 
 [options]
-mode prove
+~cover: mode prove
+cover: mode cover
+cover: depth 16
 duplicate: depth 6
 tokens: depth 6
 progress: depth 6

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 6
+prove: mode prove
+cover: mode cover
+cover: depth 6
+prove: depth 6
 
 [engines]
 smtbmc yices
