@@ -72,7 +72,8 @@ module apf_issue_props
   assign new_request = issue_valid_o && (!valid_q || handshake_q);
 
   // L2 SHADOW
-  // Lines that the L2 has taken and not yet reported as filled.
+  // Lines that the L2 has taken and not yet reported as filled. A flush makes
+  // the L2 drop them, except a request taken in the flush cycle.
   logic [HeldSlots-1:0] held_valid_q;
   logic [HeldSlots-1:0][LineW-1:0] held_line_q;
   logic [HeldSlots-1:0] fill_match;
@@ -118,7 +119,7 @@ module apf_issue_props
       for (int i = 0; i < HeldSlots; i++) begin
         if (handshake && take_select[i]) begin
           held_valid_q[i] <= 1'b1;
-        end else if (fill_select[i]) begin
+        end else if (fill_select[i] || flush) begin
           held_valid_q[i] <= 1'b0;
         end
       end
@@ -193,7 +194,7 @@ module apf_issue_props
     end else begin
       if (handshake && issue_o.line == dup_line_q) begin
         dup_held_q <= 1'b1;
-      end else if (fill_done && feedback_i.line == dup_line_q) begin
+      end else if ((fill_done && feedback_i.line == dup_line_q) || flush) begin
         dup_held_q <= 1'b0;
       end
       if (flush) begin
