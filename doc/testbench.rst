@@ -463,8 +463,9 @@ each burst FIFO), so no proof passes on an empty set of traces.
 Each harness in ``dv/formal`` instantiates one unit with a small ``cfg_t``
 (two recent-line filter entries, two pending entries, two in-flight entries,
 two recent-issue entries, burst FIFOs of two), holds the reset in the first
-cycle and leaves every other input free. The only assumptions are the port
-rules of the interface specification and the register ranges.
+cycle and leaves every other input free. The assumptions are the port rules
+of the interface specification, the register ranges and the few bounds given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -522,10 +523,13 @@ rules of the interface specification and the register ranges.
 The environment follows the L2's contract: a fill done names a line that the
 L2 holds, and a flush comes only while the L2 holds none. The progress and
 output proofs add a bound on ready (never low for more than 3 cycles in a
-row) and on the age limit (1 or 2 ticks). The feedback harness lets epoch
+row) and on the age limit (1 or 2 ticks). Together they bound the life of a
+queued candidate: it is issued or dropped within 16 times the age limit plus
+4 cycles after it enters the pending queue, 36 cycles at these settings. The feedback harness lets epoch
 ends come 8 cycles apart, far closer than the 512 cycles that the minimum
 epoch length allows, and keeps the mesh ceilings and the accuracy thresholds
-in range.
+in range. The burst harness pushes bursts of 1 to 8 candidates and footprints
+with at least one bit set.
 
 The duplicate and region proofs watch one arbitrary fixed line, which stands
 for every line. The induction needs helper assertions that tie the watched

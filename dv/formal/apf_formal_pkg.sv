@@ -21,5 +21,5 @@ package apf_formal_pkg;
   };
 
   localparam int unsigned MaxAgeLimit = 2;  // ticks, keeps the residence bound at 32 cycles
-  localparam int unsigned EpochGapW = 3;  // epoch ends at least 7 cycles apart
+  localparam int unsigned EpochGapW = 3;  // epoch ends at least 8 cycles apart
 endpackage
