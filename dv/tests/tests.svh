@@ -63,6 +63,14 @@
 `include "sweep_flush.svh"
 `include "perf_list_walk.svh"
 `include "perf_kernels.svh"
+`include "rev_common.svh"
+`include "rev_record_copy.svh"
+`include "rev_page_stride.svh"
+`include "rev_spatial_pairs.svh"
+`include "rev_sweep_flood.svh"
+`include "rev_epoch_read.svh"
+`include "rev_disable_midop.svh"
+`include "rev_buffer_rate.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -130,6 +138,13 @@ task automatic run_test(input string name);
     "sweep_flush": test_sweep_flush();
     "perf_list_walk": test_perf_list_walk();
     "perf_kernels": test_perf_kernels();
+    "rev_record_copy": test_rev_record_copy();
+    "rev_page_stride": test_rev_page_stride();
+    "rev_spatial_pairs": test_rev_spatial_pairs();
+    "rev_sweep_flood": test_rev_sweep_flood();
+    "rev_epoch_read": test_rev_epoch_read();
+    "rev_disable_midop": test_rev_disable_midop();
+    "rev_buffer_rate": test_rev_buffer_rate();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
