@@ -151,6 +151,11 @@ task automatic test_rev_spatial_pairs();
           test_fail($sformatf("pair %s without preload or write issued no spatial request",
                               rev_pair_e'(kind)));
         if (action == RevActFlush) eng_sweep_done();
+
+        // both drop counters after every trial, so that a difference names its trial
+        rev_check_counter("spatial intake drops", cnt_eng(EngSpatial, CntIntakeDrop),
+                          intake_drops);
+        rev_check_counter("pattern write drops", EngPatternDropCounter, pattern_drops);
       end
     end
   end

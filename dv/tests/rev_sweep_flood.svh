@@ -54,6 +54,7 @@ task automatic test_rev_sweep_flood();
   int unsigned corr_addr = cnt_eng(EngCorr, CntIntakeDrop);
 
   l2.demand_mshrs = 1 << 20;
+  set_exact(1);
   for (int round = 0; round < 2; round++) begin
     longint first_edge;
     longint last_edge;
