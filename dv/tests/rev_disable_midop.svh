@@ -24,14 +24,21 @@ task automatic rev_disable_spatial();
   reg_write(reg_eng_static(EngSpatial), row(64, 8, 1));
   eng_sweep_done();
 
-  // four generations with patterns of their own are the oldest of a full table
+  // Four generations with patterns of their own, each the second of its trigger so that its
+  // pattern is confirmed when it ends, are the oldest of a full table. X's trigger has stored
+  // the footprint of its later touch once.
   foreach (pcs[g]) begin
     pcs[g] = 64'h0000_0000_8010_4200 + 64'(4 * g);
     patterns[g] = RegionLines'(rng.next()) | (RegionLines'(1) << triggers[g]) |
                   (RegionLines'(1) << ((triggers[g] + 2) % RegionLines));
     spatial_learn(pcs[g], learn + LineW'(g) * RegionLines, triggers[g], patterns[g]);
   end
-  spatial_fill(filler_pc, filler, 64 - Kept);
+  spatial_learn(pc_x, learn + LineW'(Kept) * RegionLines, TriggerX,
+                (RegionLines'(1) << TriggerX) | (RegionLines'(1) << TouchX));
+  spatial_fill(filler_pc, filler, 64 - Kept - 1);
+  foreach (pcs[g])
+    spatial_learn(pcs[g], learn + LineW'(Kept + 1 + g) * RegionLines, triggers[g], patterns[g]);
+  spatial_fill(filler_pc, filler + 64 * RegionLines, 64 - Kept);
   wait_idle();
 
   // Three fillers and then X allocate in consecutive cycles and replace the four, so the write
@@ -57,7 +64,8 @@ task automatic rev_disable_spatial();
   spatial_fill(filler_pc, refill, 64);
   wait_idle();
 
-  // the buffered patterns reached the table, and X's pattern carries the later touch
+  // the buffered patterns reached the table, and X's generation kept the later touch, which
+  // confirms its pattern
   foreach (pcs[g])
     spatial_replay($sformatf("buffered generation %0d", g), pcs[g],
                    replay + LineW'(g) * RegionLines, triggers[g], patterns[g], 64, 8);

@@ -25,15 +25,19 @@ function automatic logic [LineW-1:0] rev_pair_region();
   return rev_pair_next;
 endfunction
 
-// Patterns of A and B in the pattern table, the engine at distance 64 and degree 8
+// Confirmed patterns of A and B in the pattern table, the engine at distance 64 and degree 8.
+// A pattern is replayed only once a second generation of its trigger has shared a line with
+// it, so each is learned twice.
 task automatic rev_pairs_learn(input logic [RegionLines-1:0] pattern_a,
                                input logic [RegionLines-1:0] pattern_b);
   reg_write(reg_eng_static(EngSpatial), row(64, 8, 1));
-  spatial_learn(RevPairPcA, rev_pair_region(), RevPairTriggerA, pattern_a);
-  spatial_learn(RevPairPcB, rev_pair_region(), RevPairTriggerB, pattern_b);
-  for (int i = 0; i < 64; i++) begin
-    direct_access(RevPairFillerPc, {rev_pair_region(), 6'h0}, 1);
-    direct_gap(1);
+  repeat (2) begin
+    spatial_learn(RevPairPcA, rev_pair_region(), RevPairTriggerA, pattern_a);
+    spatial_learn(RevPairPcB, rev_pair_region(), RevPairTriggerB, pattern_b);
+    for (int i = 0; i < 64; i++) begin
+      direct_access(RevPairFillerPc, {rev_pair_region(), 6'h0}, 1);
+      direct_gap(1);
+    end
   end
   wait_idle();
 endtask
