@@ -49,26 +49,12 @@ function automatic int unsigned rev_ctrl(input int unsigned enables, input bit r
 endfunction
 
 // SPATIAL HELPERS
-// PC whose hash has the given low six bits, so that pattern indices can be chosen
+// PCs whose hashes differ in their low six bits, one for each value of index_bits
 function automatic logic [PcW-1:0] rev_spatial_pc(input int index_bits);
   return 64'h0000_0000_8009_0000 | (64'(index_bits & 63) << 2);
 endfunction
 
-// Spatial requests from issue record first on against one trigger's expected pattern
-task automatic rev_expect_spatial(input string where, input int first,
-                                  input logic [LineW-1:0] region_line, input int t,
-                                  input logic [RegionLines-1:0] pattern, input int distance,
-                                  input int degree);
-  int offsets[$];
-  logic [LineW-1:0] expected[$];
-  logic [LineW-1:0] seen[$];
-  spatial_expected(pattern, t, distance, degree, offsets);
-  foreach (offsets[i]) expected.push_back(region_line + LineW'(offsets[i]));
-  eng_lines_from(first, EngSpatial, seen);
-  eng_compare_lines(where, seen, expected);
-endtask
-
-// Lines seen at the issue port from record first on, from any engine
+// Whether the engine's request for a line was taken since issue record first
 function automatic bit rev_issued_since(input int first, input logic [LineW-1:0] line,
                                         input engine_e source);
   for (int i = first; i < eng_issues.size(); i++)

@@ -93,7 +93,7 @@ task automatic test_rev_epoch_read();
     end
     // the scoreboard has compared every read outside the window with the model
     age = cycle - rev_epoch_changed[addr];
-    if (rev_epoch_changed[addr] >= 0 && age <= Window + 1 &&
+    if (rev_epoch_changed[addr] >= 0 && age <= Window &&
         rev_epoch_now[addr] != rev_epoch_old[addr]) begin
       window_reads++;
       if (value == rev_epoch_old[addr]) old_reads++;
