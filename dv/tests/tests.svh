@@ -79,6 +79,14 @@
 `include "range_thresholds.svh"
 `include "adaptive_two.svh"
 `include "evicted_entry.svh"
+`include "rev_common.svh"
+`include "rev_record_copy.svh"
+`include "rev_page_stride.svh"
+`include "rev_spatial_pairs.svh"
+`include "rev_sweep_flood.svh"
+`include "rev_epoch_read.svh"
+`include "rev_disable_midop.svh"
+`include "rev_buffer_rate.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -161,6 +169,13 @@ task automatic run_test(input string name);
     "range_thresholds": test_range_thresholds();
     "adaptive_two": test_adaptive_two();
     "evicted_entry": test_evicted_entry();
+    "rev_record_copy": test_rev_record_copy();
+    "rev_page_stride": test_rev_page_stride();
+    "rev_spatial_pairs": test_rev_spatial_pairs();
+    "rev_sweep_flood": test_rev_sweep_flood();
+    "rev_epoch_read": test_rev_epoch_read();
+    "rev_disable_midop": test_rev_disable_midop();
+    "rev_buffer_rate": test_rev_buffer_rate();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
