@@ -7,10 +7,11 @@ SIM_TB_OPT ?= -O0
 SIM_TB_SIZE := 4000000
 SIM_RTL := $(if $(wildcard rtl/apf.f),-f rtl/apf.f,rtl/apf_pkg.sv \
   $(filter-out rtl/apf_pkg.sv rtl/apf_top.sv,$(wildcard rtl/apf_*.sv)) rtl/apf_top.sv)
-SIM_TB := dv/tb/apf_tb_pkg.sv dv/tb/apf_l2_model.sv dv/tb/apf_core_model.sv dv/tb/apf_tb_top.sv
+SIM_TB := dv/tb/apf_tb_pkg.sv dv/tb/apf_l2_model.sv dv/tb/apf_core_model.sv dv/tb/apf_tb_top.sv \
+  $(shell cat dv/formal/props.f)
 SIM_C := $(wildcard dv/model/apf_model*.c) dv/tb/trace_reader.c dv/tb/apf_regs_check.c
 SIM_DEPS := $(wildcard rtl/apf.f rtl/*.sv dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh dv/model/*.[ch] \
-  dv/model/*.svh sw/*.h) $(SIM_C) Makefile dv/sim.mk
+  dv/model/*.svh sw/*.h dv/formal/*.sv dv/formal/props.f) $(SIM_C) Makefile dv/sim.mk
 
 .PHONY: sim-build sim-run
 
