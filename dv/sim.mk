@@ -20,7 +20,7 @@ sim-build: $(SIM_BIN)
 # Verilator cannot split the initial process that holds every test, and gcc spends minutes on that
 # one file above -O0. A fast class larger than SIM_TB_SIZE is such a process, so it is compiled at
 # SIM_TB_OPT with the run-once construction code, and the design at SIM_OPT.
-$(SIM_BIN): $(SIM_DEPS)
+$(SIM_BIN): $(SIM_DEPS) $(SIM_EXTRA_DEPS)
 	@mkdir -p $(SIM_DIR)/c
 	rm -rf $(SIM_DIR)/c/*.o $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/obj
 	for source in $(SIM_C); do \
@@ -30,7 +30,7 @@ $(SIM_BIN): $(SIM_DEPS)
 	ar rcs $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/c/*.o
 	$(VERILATOR) --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Idv/tb -Idv/tests -Idv/model \
-	  -LDFLAGS "$(abspath $(SIM_DIR)/libapf_dpi.a) -lz" $(SIM_RTL) $(SIM_TB) \
+	  -LDFLAGS "$(abspath $(SIM_DIR)/libapf_dpi.a) -lz" $(SIM_RTL) $(SIM_TB) $(SIM_EXTRA) \
 	  --top-module apf_tb_top -Mdir $(SIM_DIR)/obj -o Vapf_tb_top \
 	  > $(SIM_DIR)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/build.log; exit 1; }
 	{ echo 'OPT_FAST = $(SIM_OPT)'; echo 'OPT_SLOW = $(SIM_TB_OPT)'; echo 'OPT_GLOBAL = $(SIM_OPT)'; \
@@ -49,3 +49,50 @@ RUN_TESTS = python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list dv/tests/list.txt
 
 sim-run: $(SIM_BIN)
 	$(RUN_TESTS)
+
+# COVERAGE
+# The design is measured with line coverage, which counts both arms of every if and case, and the
+# cover points of dv/coverage are bound into it. Each run writes its own data file, and the
+# figures are taken from the merge.
+COV_DIR := $(BUILD)/cov
+COV_JOBS ?= 4
+COV_SV := dv/coverage/apf_cov_top.sv dv/coverage/apf_cov_stride.sv dv/coverage/apf_cov_burst.sv \
+  dv/coverage/apf_cov_table.sv dv/coverage/apf_cov_bind.sv
+COV_FLAGS := dv/coverage/apf_cov.vlt --coverage-line --coverage-user
+COV_TOP := $(COV_DIR)/top/obj/Vapf_tb_top
+COV_UNITS := $(UNIT_TESTS:%=$(COV_DIR)/unit/%/sim)
+
+.PHONY: coverage coverage-build
+
+coverage-build: $(COV_UNITS)
+	$(MAKE) --no-print-directory sim-build SIM_DIR=$(COV_DIR)/top \
+	  SIM_EXTRA="$(COV_FLAGS) $(COV_SV)" SIM_EXTRA_DEPS="$(COV_SV) dv/coverage/apf_cov.vlt"
+
+$(COV_DIR)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) $(COV_SV) \
+    dv/coverage/apf_cov.vlt Makefile dv/sim.mk
+	@mkdir -p $(COV_DIR)/unit
+	rm -rf $(COV_DIR)/unit/$*
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  $(COV_FLAGS) -f rtl/apf.f $(COV_SV) $< --top-module apf_$*_tb \
+	  -Mdir $(COV_DIR)/unit/$* -o sim > $(COV_DIR)/unit/$*.build.log 2>&1 \
+	  || { tail -n 40 $(COV_DIR)/unit/$*.build.log; exit 1; }
+
+# A failing test ends in $fatal, which writes no data file, so it adds nothing. The report names it.
+coverage: coverage-build
+	rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/annotate
+	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
+	awk '{ sub(/#.*/, "") } NF { print $$0, "+verilator+coverage+file+$(COV_DIR)/data/" $$1 "." $$2 ".dat" }' \
+	  dv/tests/list.txt > $(COV_DIR)/list.txt
+	python3 dv/tb/run_tests.py --sim $(COV_TOP) --list $(COV_DIR)/list.txt \
+	  --known dv/tests/known_failing.txt --logs $(COV_DIR)/logs --jobs $(COV_JOBS) \
+	  | tee $(COV_DIR)/runs.txt
+	for unit in $(UNIT_TESTS); do \
+	  if $(COV_DIR)/unit/$$unit/sim +verilator+rand+reset+2 +verilator+seed+1 \
+	      +verilator+coverage+file+$(COV_DIR)/data/unit_$$unit.dat > $(COV_DIR)/logs/unit_$$unit.log 2>&1; \
+	  then echo "PASS unit_$$unit"; else echo "FAIL unit_$$unit"; fi; \
+	done | tee -a $(COV_DIR)/runs.txt
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
+	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --runs $(COV_DIR)/runs.txt \
+	  --exclude dv/coverage/exclusions.txt --target 90

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import os
+import re
+import sys
+
+KINDS = ("line", "branch")
+
+
+def read_points(path):
+    points = []
+    with open(path) as data:
+        for number, text in enumerate(data, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                sys.exit(f"{path}:{number}: cannot parse the coverage record")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split("|")]
+            if len(fields) != 3 or not all(fields):
+                sys.exit(f"{path}:{number}: expected 'file | source text | reason'")
+            exclusions.append((number, *fields))
+    return exclusions
+
+
+def excluded_lines(exclusions):
+    # Every exclusion names source text that must still be found, so a moved line is never
+    # silently counted or silently left out.
+    lines = collections.defaultdict(dict)
+    for number, name, text, reason in exclusions:
+        if not os.path.exists(name):
+            sys.exit(f"exclusion {number}: no file {name}")
+        with open(name) as source:
+            found = [index for index, line in enumerate(source, 1) if text in line]
+        if not found:
+            sys.exit(f"exclusion {number}: '{text}' is not found in {name}")
+        for index in found:
+            lines[name][index] = number
+    return lines
+
+
+def read_runs(path):
+    failed = []
+    ran = 0
+    with open(path) as runs:
+        for text in runs:
+            match = re.match(r"^(PASS|FAIL) (\S+)", text)
+            if match:
+                ran += 1
+                if match.group(1) == "FAIL":
+                    failed.append(text.strip())
+    return ran, failed
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    args = parser.parse_args()
+
+    points = read_points(args.data)
+    exclusions = read_exclusions(args.exclude)
+    skip = excluded_lines(exclusions)
+    ran, failed = read_runs(args.runs)
+    if ran == 0:
+        sys.exit("no test ran")
+
+    # Points are merged over instances, so a line counts as hit when any instance hit it.
+    design = collections.defaultdict(int)
+    covers = collections.defaultdict(int)
+    used = set()
+    for fields, count in points:
+        kind = fields.get("t")
+        name = fields.get("f", "")
+        if kind == "user":
+            path = fields.get("h", "").split(".")
+            start = next((i for i, part in enumerate(path) if part.startswith("u_cov")), None)
+            if start is None:
+                sys.exit(f"cover point outside the bind monitors: {fields.get('h')}")
+            covers[".".join(path[start:])] += count
+        elif kind in KINDS and name.startswith("rtl/"):
+            line = int(fields["l"])
+            if line in skip.get(name, {}):
+                used.add(skip[name][line])
+                continue
+            design[(name, kind, line, fields.get("n"), fields.get("o"))] += count
+        elif kind in KINDS:
+            continue
+        else:
+            sys.exit(f"unknown coverage type {kind} at {name}:{fields.get('l')}")
+
+    unused = [number for number, *_ in exclusions if number not in used]
+    if unused:
+        sys.exit("exclusions that remove no coverage point: lines "
+                 + ", ".join(str(number) for number in unused) + f" of {args.exclude}")
+    if not design:
+        sys.exit("no design coverage points in the data")
+
+    files = sorted({key[0] for key in design})
+    totals = {kind: [0, 0] for kind in KINDS}
+    low = []
+    missed = collections.defaultdict(list)
+    print(f"{'file':28} {'lines':>16} {'branches':>16}")
+    for name in files:
+        row = []
+        for kind in KINDS:
+            keys = [key for key in design if key[0] == name and key[1] == kind]
+            hit = sum(1 for key in keys if design[key] > 0)
+            totals[kind][0] += hit
+            totals[kind][1] += len(keys)
+            figure = percent(hit, len(keys))
+            row.append(f"{hit:5}/{len(keys):<5} {figure:5.1f}%")
+            if figure < args.target:
+                low.append(f"{name} {kind}s {figure:.1f}%")
+            missed[name] += sorted(key[2] for key in keys if design[key] == 0)
+        print(f"{name:28} {row[0]:>16} {row[1]:>16}")
+    row = []
+    for kind in KINDS:
+        hit, total = totals[kind]
+        figure = percent(hit, total)
+        row.append(f"{hit:5}/{total:<5} {figure:5.1f}%")
+        if figure < args.target:
+            low.append(f"all {kind}s {figure:.1f}%")
+    print(f"{'total':28} {row[0]:>16} {row[1]:>16}")
+    print(f"{len(exclusions)} exclusions from {args.exclude}")
+
+    print()
+    print("cover points")
+    never = []
+    for name in sorted(covers):
+        print(f"  {covers[name]:10} {name}")
+        if covers[name] == 0:
+            never.append(name)
+
+    print()
+    for name in files:
+        if missed[name]:
+            lines = sorted(set(missed[name]))
+            print(f"not hit in {name}: lines " + " ".join(str(line) for line in lines))
+    print()
+    print(f"{ran} runs, {len(failed)} failed (a failing run adds no coverage)")
+    for text in failed:
+        print(f"  {text}")
+
+    for text in low:
+        print(f"under {args.target:g}%: {text}")
+    for name in never:
+        print(f"cover point never hit: {name}")
+    return 1 if low or never else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
