@@ -446,3 +446,79 @@ not listed there, and it reports a listed test that passed.
 To debug one run, call the binary with the plusargs from the first line of its
 log and add ``+port_log``, which prints every training access, issue request,
 feedback event, APB transfer, mesh load change and reset with its cycle.
+
+Coverage
+--------
+
+``make coverage`` measures the design with Verilator's line coverage, which
+counts every block and both arms of every ``if``, ``case`` and conditional
+operator, so the line figures below are blocks and the branch figures are
+arms. Only ``rtl/`` is measured (``dv/coverage/apf_cov.vlt`` turns coverage off
+for the testbench). The target builds its own top-level testbench and unit
+testbenches under ``build/cov/``, runs every line of ``list.txt`` and the five
+unit testbenches with a data file each, merges them with
+``verilator_coverage`` and prints, for each file under ``rtl/``, the hit and
+total counts of lines and branches. A point counts as hit when any instance of
+its module hit it in any run. The merged data, the lcov file and the annotated
+sources are left in ``build/cov/``.
+
+The target fails when any figure, per file or in total, is under 90%, when a
+cover point was never hit, or when an exclusion no longer matches its source
+line. A failing test does not stop it. Its data file is written when it stops
+(``$fatal`` would otherwise skip the write), so it counts up to its failure,
+and the report lists every failing run. ``COV_JOBS`` (4) sets the parallel
+runs.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, source text,
+points and reason. They fall into four groups:
+
+* the arm of an ``if`` whose arm is a ``return`` inside a function, which
+  Verilator 5.052 never counts;
+* saturation of the 32-bit event counters and of the per-epoch counts;
+* the arms for engines that are not built;
+* checks under ``SYNTHESIS`` guards that only feed an assertion.
+
+The cover points are SystemVerilog ``cover property`` statements in monitors
+that ``dv/coverage/apf_cov_bind.sv`` binds into the design, so they are hit in
+the unit testbenches as well. The report adds each point over its instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+   * - ``u_cov_burst.c_desc_stride_4k``, ``_2m``
+     - A descending stride burst stops at the start of its 4 KiB page or 2 MiB
+       region with candidates left
+   * - ``u_cov_burst.c_desc_stream_4k``, ``_2m``
+     - The same for a stream burst
+   * - ``u_cov_stride.c_lanes_one_set``
+     - Both lanes are taken by the stride table on one set in a cycle
+   * - ``u_cov_stride.c_lanes_one_entry``, ``c_lanes_one_set_two_entries``
+     - The same on one entry, and on two entries of one set
+   * - ``u_cov_stride.c_entry_replaced``, ``u_cov_table.c_entry_replaced``
+     - A live stride entry, stream tracker, spatial generation or correlation
+       entry is replaced
+   * - ``u_cov_top.c_row_write_stride_in_flight``, ``_stream_``
+     - A distance or degree of the engine changes with prefetches in flight
+   * - ``u_cov_top.c_region_to_2m``, ``c_region_to_4k``
+     - The region mode changes
+   * - ``u_cov_top.c_stale_<engine>``, ``c_stale_<kind>``
+     - A feedback event names a line issued by the engine before one of its
+       table entries was replaced (by engine and by event kind)
+   * - ``u_cov_top.c_epoch_end_lane0_pair``, ``c_epoch_end_lane1``
+     - An epoch ends on lane 0 with lane 1 valid, or on lane 1
+   * - ``u_cov_top.c_epoch_end_longest``
+     - An epoch of 65,536 accesses ends
+   * - ``u_cov_top.c_queue_full``, ``c_pending_replace``
+     - A queue-full drop, a pending-queue replacement
+   * - ``u_cov_top.c_burst_age_out``
+     - A burst age-out in any engine
+   * - ``u_cov_top.c_spatial_sweep_traffic``, ``c_corr_sweep_traffic``
+     - A training access while the spatial or correlation sweep runs
+   * - ``u_cov_top.c_pattern_buffer_full``
+     - A spatial pattern write is dropped at a full buffer
+
+Note that the stale-feedback points do not track which entry produced a line.
+They show that feedback arrives after the engine's table has moved on, which
+is the case the design must not depend on.

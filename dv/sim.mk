@@ -56,8 +56,10 @@ sim-run: $(SIM_BIN)
 # figures are taken from the merge.
 COV_DIR := $(BUILD)/cov
 COV_JOBS ?= 4
+COV_LIST ?= dv/tests/list.txt
 COV_SV := dv/coverage/apf_cov_top.sv dv/coverage/apf_cov_stride.sv dv/coverage/apf_cov_burst.sv \
-  dv/coverage/apf_cov_table.sv dv/coverage/apf_cov_bind.sv
+  dv/coverage/apf_cov_table.sv dv/coverage/apf_cov_exit.sv dv/coverage/apf_cov_bind.sv \
+  dv/coverage/apf_cov_exit.cpp
 COV_FLAGS := dv/coverage/apf_cov.vlt --coverage-line --coverage-user
 COV_TOP := $(COV_DIR)/top/obj/Vapf_tb_top
 COV_UNITS := $(UNIT_TESTS:%=$(COV_DIR)/unit/%/sim)
@@ -77,15 +79,20 @@ $(COV_DIR)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) $(COV_
 	  -Mdir $(COV_DIR)/unit/$* -o sim > $(COV_DIR)/unit/$*.build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/unit/$*.build.log; exit 1; }
 
-# A failing test ends in $fatal, which writes no data file, so it adds nothing. The report names it.
+# A failing run adds what it covered before it stopped, and the report names it. The runs named
+# in dv/coverage/skip.txt are left out, and the performance runs, the longest, start first.
 coverage: coverage-build
 	rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/annotate
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
-	awk '{ sub(/#.*/, "") } NF { print $$0, "+verilator+coverage+file+$(COV_DIR)/data/" $$1 "." $$2 ".dat" }' \
-	  dv/tests/list.txt > $(COV_DIR)/list.txt
+	awk 'NR == FNR { if (NF) skip[$$1] = 1; next } { sub(/#.*/, "") } !NF { next } \
+	  $$1 in skip { next } \
+	  { run = $$0 " +verilator+coverage+file+$(COV_DIR)/data/" $$1 "." $$2 ".dat\n" } \
+	  $$1 ~ /^perf_/ { long = long run; next } { short = short run } \
+	  END { printf "%s%s", long, short }' dv/coverage/skip.txt $(COV_LIST) > $(COV_DIR)/list.txt
+	awk '{ name = $$1; $$1 = ""; print "SKIP " name ":" $$0 }' dv/coverage/skip.txt > $(COV_DIR)/runs.txt
 	python3 dv/tb/run_tests.py --sim $(COV_TOP) --list $(COV_DIR)/list.txt \
 	  --known dv/tests/known_failing.txt --logs $(COV_DIR)/logs --jobs $(COV_JOBS) \
-	  | tee $(COV_DIR)/runs.txt
+	  | tee -a $(COV_DIR)/runs.txt
 	for unit in $(UNIT_TESTS); do \
 	  if $(COV_DIR)/unit/$$unit/sim +verilator+rand+reset+2 +verilator+seed+1 \
 	      +verilator+coverage+file+$(COV_DIR)/data/unit_$$unit.dat > $(COV_DIR)/logs/unit_$$unit.log 2>&1; \

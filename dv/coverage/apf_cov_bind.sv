@@ -43,7 +43,8 @@ bind apf_stride apf_cov_stride u_cov_stride (
 bind apf_burst apf_cov_burst u_cov_burst (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .cut_i       (fire && (head.burst.count > DegW'(1)) && !next_inside[head_q]),
+    .cut_i       (live && (!head.fits
+        || (fire && (head.burst.count > DegW'(1)) && !next_inside[head_q]))),
     .descending_i(head.burst.step[StrideW-1]),
     .region_2m_i (head.burst.region_2m),
     .source_i    (head.burst.source)
@@ -66,3 +67,9 @@ bind apf_corr apf_cov_table u_cov_table (
     .rst_ni   (rst_ni),
     .replace_i(table_req && ram_we_q && far_slot_q && read_data_q.valid && !far_hit)
 );
+
+bind apf_stride apf_cov_exit u_cov_exit ();
+bind apf_stream apf_cov_exit u_cov_exit ();
+bind apf_spatial apf_cov_exit u_cov_exit ();
+bind apf_corr apf_cov_exit u_cov_exit ();
+bind apf_issue apf_cov_exit u_cov_exit ();

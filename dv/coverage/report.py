@@ -32,18 +32,20 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            fields = [field.strip() for field in text.split("|")]
-            if len(fields) != 3 or not all(fields):
-                sys.exit(f"{path}:{number}: expected 'file | source text | reason'")
-            exclusions.append((number, *fields))
+            fields = [field.strip() for field in text.split(" | ")]
+            if len(fields) != 4 or not all(fields):
+                sys.exit(f"{path}:{number}: expected 'file | source text | points | reason'")
+            name, source, arms, reason = fields
+            arms = None if arms == "all" else set(arms.split(","))
+            exclusions.append((number, name, source, arms, reason))
     return exclusions
 
 
 def excluded_lines(exclusions):
     # Every exclusion names source text that must still be found, so a moved line is never
     # silently counted or silently left out.
-    lines = collections.defaultdict(dict)
-    for number, name, text, reason in exclusions:
+    lines = collections.defaultdict(list)
+    for number, name, text, arms, reason in exclusions:
         if not os.path.exists(name):
             sys.exit(f"exclusion {number}: no file {name}")
         with open(name) as source:
@@ -51,21 +53,33 @@ def excluded_lines(exclusions):
         if not found:
             sys.exit(f"exclusion {number}: '{text}' is not found in {name}")
         for index in found:
-            lines[name][index] = number
+            lines[(name, index)].append((number, arms))
     return lines
+
+
+def exclusion_of(skip, name, line, comment):
+    for number, arms in skip.get((name, line), []):
+        if arms is None or comment in arms:
+            return number
+    return None
 
 
 def read_runs(path):
     failed = []
+    skipped = []
     ran = 0
     with open(path) as runs:
         for text in runs:
-            match = re.match(r"^(PASS|FAIL) (\S+)", text)
-            if match:
-                ran += 1
-                if match.group(1) == "FAIL":
-                    failed.append(text.strip())
-    return ran, failed
+            match = re.match(r"^(PASS|FAIL|SKIP) (\S+)", text)
+            if not match:
+                continue
+            if match.group(1) == "SKIP":
+                skipped.append(text.strip())
+                continue
+            ran += 1
+            if match.group(1) == "FAIL":
+                failed.append(text.strip())
+    return ran, failed, skipped
 
 
 def percent(hit, total):
@@ -83,7 +97,7 @@ def main():
     points = read_points(args.data)
     exclusions = read_exclusions(args.exclude)
     skip = excluded_lines(exclusions)
-    ran, failed = read_runs(args.runs)
+    ran, failed, skipped = read_runs(args.runs)
     if ran == 0:
         sys.exit("no test ran")
 
@@ -102,8 +116,9 @@ def main():
             covers[".".join(path[start:])] += count
         elif kind in KINDS and name.startswith("rtl/"):
             line = int(fields["l"])
-            if line in skip.get(name, {}):
-                used.add(skip[name][line])
+            number = exclusion_of(skip, name, line, fields.get("o"))
+            if number is not None:
+                used.add(number)
                 continue
             design[(name, kind, line, fields.get("n"), fields.get("o"))] += count
         elif kind in KINDS:
@@ -133,7 +148,7 @@ def main():
             figure = percent(hit, len(keys))
             row.append(f"{hit:5}/{len(keys):<5} {figure:5.1f}%")
             if figure < args.target:
-                low.append(f"{name} {kind}s {figure:.1f}%")
+                low.append(f"{name} {kind} {figure:.1f}%")
             missed[name] += sorted(key[2] for key in keys if design[key] == 0)
         print(f"{name:28} {row[0]:>16} {row[1]:>16}")
     row = []
@@ -142,7 +157,7 @@ def main():
         figure = percent(hit, total)
         row.append(f"{hit:5}/{total:<5} {figure:5.1f}%")
         if figure < args.target:
-            low.append(f"all {kind}s {figure:.1f}%")
+            low.append(f"total {kind} {figure:.1f}%")
     print(f"{'total':28} {row[0]:>16} {row[1]:>16}")
     print(f"{len(exclusions)} exclusions from {args.exclude}")
 
@@ -160,8 +175,11 @@ def main():
             lines = sorted(set(missed[name]))
             print(f"not hit in {name}: lines " + " ".join(str(line) for line in lines))
     print()
-    print(f"{ran} runs, {len(failed)} failed (a failing run adds no coverage)")
+    print(f"{ran} runs, {len(failed)} failed (a failing run counts up to its failure)")
     for text in failed:
+        print(f"  {text}")
+    print(f"{len(skipped)} runs of the list left out")
+    for text in skipped:
         print(f"  {text}")
 
     for text in low:

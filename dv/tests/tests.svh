@@ -61,6 +61,8 @@
 `include "corr_static_adaptive.svh"
 `include "sweep_reset.svh"
 `include "sweep_flush.svh"
+`include "cov_stride_threshold.svh"
+`include "cov_stale_feedback.svh"
 `include "perf_list_walk.svh"
 `include "perf_kernels.svh"
 
@@ -128,6 +130,8 @@ task automatic run_test(input string name);
     "corr_static_adaptive": test_corr_static_adaptive();
     "sweep_reset": test_sweep_reset();
     "sweep_flush": test_sweep_flush();
+    "cov_stride_threshold": test_cov_stride_threshold();
+    "cov_stale_feedback": test_cov_stale_feedback();
     "perf_list_walk": test_perf_list_walk();
     "perf_kernels": test_perf_kernels();
     default: test_fail($sformatf("unknown test %s", name));
