@@ -539,15 +539,18 @@ The target fails when any figure, per file or in total, is under 90%, when a
 cover point was never hit, or when an exclusion no longer matches its source
 line. A failing test does not stop it. Its data file is written when it stops
 (``$fatal`` would otherwise skip the write), so it counts up to its failure,
-and the report lists every failing run. ``COV_JOBS`` (4) sets the parallel
-runs.
+and the report lists every failing run. The runs named in
+``dv/coverage/skip.txt`` are left out, each with its reason, and the report
+lists them too. ``COV_JOBS`` (4) sets the parallel runs, and ``COV_LIST``
+(``dv/tests/list.txt``) the list.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, source text,
 points and reason. They fall into four groups:
 
 * the arm of an ``if`` whose arm is a ``return`` inside a function, which
   Verilator 5.052 never counts;
-* saturation of the 32-bit event counters and of the per-epoch counts;
+* saturation of the per-epoch counts, which an epoch of at most 65,536
+  accesses cannot reach;
 * the arms for engines that are not built;
 * checks under ``SYNTHESIS`` guards that only feed an assertion.
 
@@ -561,10 +564,8 @@ the unit testbenches as well. The report adds each point over its instances.
    * - Point
      - Hit when
    * - ``u_cov_burst.c_desc_stride_4k``, ``_2m``
-     - A descending stride burst stops at the start of its 4 KiB page or 2 MiB
-       region with candidates left
-   * - ``u_cov_burst.c_desc_stream_4k``, ``_2m``
-     - The same for a stream burst
+     - The rest of a descending stride burst lies below the start of its 4 KiB
+       page or 2 MiB region
    * - ``u_cov_stride.c_lanes_one_set``
      - Both lanes are taken by the stride table on one set in a cycle
    * - ``u_cov_stride.c_lanes_one_entry``, ``c_lanes_one_set_two_entries``

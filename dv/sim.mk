@@ -102,4 +102,5 @@ coverage: coverage-build
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --runs $(COV_DIR)/runs.txt \
-	  --exclude dv/coverage/exclusions.txt --target 90
+	  --exclude dv/coverage/exclusions.txt --target 90 --sources rtl/apf.f \
+	  --monitors $(filter %.sv,$(COV_SV))

@@ -63,7 +63,7 @@ module apf_cov_top
   always @(posedge clk_i) begin : p_stale
     logic [LineW+1:0] key;
     stale_source_q <= '0;
-    stale_kind_q <= '0;
+    stale_kind_q   <= '0;
     for (int e = 0; e < NumEngines; e++) begin
       if (replace_i[e]) replaced_q[e] = replaced_q[e] + 1;
     end

@@ -92,6 +92,8 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--monitors", nargs="+", required=True)
+    parser.add_argument("--sources", required=True)
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -161,6 +163,12 @@ def main():
     print(f"{'total':28} {row[0]:>16} {row[1]:>16}")
     print(f"{len(exclusions)} exclusions from {args.exclude}")
 
+    with open(args.sources) as listing:
+        sources = [line.strip() for line in listing if line.strip().startswith("rtl/")]
+    for name in sources:
+        if name not in files:
+            print(f"{name:28} no coverage points")
+
     print()
     print("cover points")
     never = []
@@ -168,6 +176,15 @@ def main():
         print(f"  {covers[name]:10} {name}")
         if covers[name] == 0:
             never.append(name)
+
+    # A monitor that was not built or not bound would leave its points out of the data altogether.
+    labels = set()
+    for monitor in args.monitors:
+        with open(monitor) as source:
+            labels |= set(re.findall(r"^\s*(c_\w+)\s*:", source.read(), re.M))
+    found = {name.split(".")[-1] for name in covers}
+    for label in sorted(labels - found):
+        never.append(f"{label} (not in the data)")
 
     print()
     for name in files:
