@@ -593,6 +593,25 @@ the unit testbenches as well. The report adds each point over its instances.
    * - ``u_cov_top.c_pattern_buffer_full``
      - A spatial pattern write is dropped at a full buffer
 
+Two tests of the list exist for coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``cov_stride_threshold``
+     - ``STRIDE`` thresholds 1, 2 and 3 written and read back, each step
+       delaying the first prefetch of a new stride by one access
+   * - ``cov_stale_feedback``
+     - Late prefetches of one stride while a new PC in the same stride set
+       replaces an entry every eight cycles, at least one late merge for
+       every second line
+
+On a loaded machine with four runs in parallel, the runs take about 12
+minutes and the five unit and one top-level builds about 15 minutes at
+``JOBS=2``.
+
 Note that the stale-feedback points do not track which entry produced a line.
 They show that feedback arrives after the engine's table has moved on, which
 is the case the design must not depend on.
