@@ -536,8 +536,8 @@ its module hit it in any run. The merged data, the lcov file and the annotated
 sources are left in ``build/cov/``.
 
 The target fails when any figure, per file or in total, is under 90%, when a
-cover point was never hit, or when an exclusion no longer matches its source
-line. A failing test does not stop it. Its data file is written when it stops
+cover point was never hit or is missing from the data, or when an exclusion
+no longer matches its source line. A failing test does not stop it. Its data file is written when it stops
 (``$fatal`` would otherwise skip the write), so it counts up to its failure,
 and the report lists every failing run. The runs named in
 ``dv/coverage/skip.txt`` are left out, each with its reason, and the report
