@@ -539,6 +539,43 @@ two recent-issue entries, burst FIFOs of two), holds the reset in the first
 cycle and leaves every other input free. The assumptions are the port rules
 of the interface specification, the register ranges and the few bounds given
 below.
+Coverage
+--------
+
+``make coverage`` measures the design with Verilator's line coverage, which
+counts every block and both arms of every ``if``, ``case`` and conditional
+operator, so the line figures below are blocks and the branch figures are
+arms. Only ``rtl/`` is measured (``dv/coverage/apf_cov.vlt`` turns coverage off
+for the testbench). The target builds its own top-level testbench and unit
+testbenches under ``build/cov/``, runs every line of ``list.txt`` and the five
+unit testbenches with a data file each, merges them with
+``verilator_coverage`` and prints, for each file under ``rtl/``, the hit and
+total counts of lines and branches. A point counts as hit when any instance of
+its module hit it in any run. The merged data, the lcov file and the annotated
+sources are left in ``build/cov/``.
+
+The target fails when any figure, per file or in total, is under 90%, when a
+cover point was never hit or is missing from the data, or when an exclusion
+no longer matches its source line. A failing test does not stop it. Its data file is written when it stops
+(``$fatal`` would otherwise skip the write), so it counts up to its failure,
+and the report lists every failing run. The runs named in
+``dv/coverage/skip.txt`` are left out, each with its reason, and the report
+lists them too. ``COV_JOBS`` (4) sets the parallel runs, and ``COV_LIST``
+(``dv/tests/list.txt``) the list.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, source text,
+points and reason. They fall into four groups:
+
+* the arm of an ``if`` whose arm is a ``return`` inside a function, which
+  Verilator 5.052 never counts;
+* saturation of the per-epoch counts, which an epoch of at most 65,536
+  accesses cannot reach;
+* the arms for engines that are not built;
+* checks under ``SYNTHESIS`` guards that only feed an assertion.
+
+The cover points are SystemVerilog ``cover property`` statements in monitors
+that ``dv/coverage/apf_cov_bind.sv`` binds into the design, so they are hit in
+the unit testbenches as well. The report adds each point over its instances.
 
 .. list-table::
    :header-rows: 1
@@ -622,3 +659,57 @@ The proofs do not cover the engines themselves. The burst proof takes the
 trigger line of each burst as given, so a wrong trigger line from an engine
 is left to the simulation against the reference model, and so is the rule
 that correlation candidates carry no region limit.
+   * - Point
+     - Hit when
+   * - ``u_cov_burst.c_desc_stride_4k``, ``_2m``
+     - The rest of a descending stride burst lies below the start of its 4 KiB
+       page or 2 MiB region
+   * - ``u_cov_stride.c_lanes_one_set``
+     - Both lanes are taken by the stride table on one set in a cycle
+   * - ``u_cov_stride.c_lanes_one_entry``, ``c_lanes_one_set_two_entries``
+     - The same on one entry, and on two entries of one set
+   * - ``u_cov_stride.c_entry_replaced``, ``u_cov_table.c_entry_replaced``
+     - A live stride entry, stream tracker, spatial generation or correlation
+       entry is replaced
+   * - ``u_cov_top.c_row_write_stride_in_flight``, ``_stream_``
+     - A distance or degree of the engine changes with prefetches in flight
+   * - ``u_cov_top.c_region_to_2m``, ``c_region_to_4k``
+     - The region mode changes
+   * - ``u_cov_top.c_stale_<engine>``, ``c_stale_<kind>``
+     - A feedback event names a line issued by the engine before one of its
+       table entries was replaced (by engine and by event kind)
+   * - ``u_cov_top.c_epoch_end_lane0_pair``, ``c_epoch_end_lane1``
+     - An epoch ends on lane 0 with lane 1 valid, or on lane 1
+   * - ``u_cov_top.c_epoch_end_longest``
+     - An epoch of 65,536 accesses ends
+   * - ``u_cov_top.c_queue_full``, ``c_pending_replace``
+     - A queue-full drop, a pending-queue replacement
+   * - ``u_cov_top.c_burst_age_out``
+     - A burst age-out in any engine
+   * - ``u_cov_top.c_spatial_sweep_traffic``, ``c_corr_sweep_traffic``
+     - A training access while the spatial or correlation sweep runs
+   * - ``u_cov_top.c_pattern_buffer_full``
+     - A spatial pattern write is dropped at a full buffer
+
+Two tests of the list exist for coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``cov_stride_threshold``
+     - ``STRIDE`` thresholds 1, 2 and 3 written and read back, each step
+       delaying the first prefetch of a new stride by one access
+   * - ``cov_stale_feedback``
+     - Late prefetches of one stride while a new PC in the same stride set
+       replaces an entry every eight cycles, at least one late merge for
+       every second line
+
+On a loaded machine with four runs in parallel, the runs take about 12
+minutes and the five unit and one top-level builds about 15 minutes at
+``JOBS=2``.
+
+Note that the stale-feedback points do not track which entry produced a line.
+They show that feedback arrives after the engine's table has moved on, which
+is the case the design must not depend on.
