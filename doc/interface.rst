@@ -458,11 +458,15 @@ Correlation engine
 The correlation engine records which miss followed which and replays the
 recorded successors when a miss repeats, as a pointer-chasing loop does. It
 takes misses and prefetch hits. Its successor table has 4,096 direct-mapped
-entries in a one-port SRAM, indexed by the 12-bit line hash of the pollution
-filter and tagged with line bits 23:12::
+entries in a one-port SRAM, indexed by a 12-bit hash of the line and tagged
+with line bits 23:12::
 
-    index(L) = L[11:0] ^ L[23:12] ^ L[35:24] ^ {2'b00, L[45:36]}
+    index(L) = L[11:0] ^ {L[17:12], L[23:18]} ^ L[35:24] ^ {2'b00, L[45:36]}
     tag(L)   = L[23:12]
+
+The second term is rotated by six bits. A plain fold would lay bits 15:12 over
+bits 3:0, so nodes placed a power of two apart to share L2 sets (128 KiB
+apart, say) would share a few hundred entries.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
 ``succ1`` with its own valid bit (the previous different successor). A
