@@ -6,11 +6,14 @@
 #define SLOTS_FAR 3   // read entry(M), read entry(P), write entry(P)
 #define SLOTS_SKIPPED 1
 
-static uint32_t corr_index(uint64_t line) {
-  return (uint32_t)((line & 0xFFF) ^ ((line >> 12) & 0xFFF) ^ ((line >> 24) & 0xFFF) ^ ((line >> 36) & 0x3FF));
+// Bits 17:12 land on index bits 11:6 and bits 23:18 on 5:0, unlike the
+// pollution filter's plain fold
+uint32_t corr_index(uint64_t line) {
+  uint32_t middle = (uint32_t)(((line >> 12) & 0x3F) << 6 | ((line >> 18) & 0x3F));
+  return (uint32_t)((line & 0xFFF) ^ middle ^ ((line >> 24) & 0xFFF) ^ ((line >> 36) & 0x3FF));
 }
 
-static uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF); }
+uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF); }
 
 void corr_clear(void) {
   memset(m.successor, 0, sizeof m.successor);

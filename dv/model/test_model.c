@@ -1483,6 +1483,7 @@ static void test_corr_distance(void) {
   for (int degree = 1; degree <= 2; degree++) {
     uint64_t n = 0x1500000;
     uint64_t d = CORR_BASE + 3;
+    expect(corr_index(n) == corr_index(b) && corr_tag(n) == corr_tag(b), "corr: N aliases B");
     start_after_sweep(CORR_ONLY, 1);
     corr_row(degree == 2 ? 0x10202 : 0x10102);
     touch(PC_P, b, 1);
@@ -1521,9 +1522,39 @@ static void test_corr_distance(void) {
   expect(issue_from(CORR_BASE + 0x100, 3, 1) == 0, "corr: L1 predicts L0");
 }
 
+// Bit 12 folds onto index bit 6, and nodes 128 KiB apart spread over index
+// bits 11 and 6 to 9 instead of piling onto bits 3:0
+static void test_corr_hash(void) {
+  uint64_t line = 0x600123;
+  uint64_t partner = line ^ (1ull << 6) ^ (1ull << 12);
+  expect_value(corr_index(partner), corr_index(line), "corr hash: bits 6 and 12 share an index");
+  expect(corr_tag(partner) != corr_tag(line), "corr hash: bits 6 and 12 differ in tag");
+  expect_value(corr_index(line), 0x13B, "corr hash: index of 0x600123");
+  expect_value(corr_tag(line), 0x600, "corr hash: tag is bits 23:12");
+
+  for (int span = 1; span <= 16; span *= 16) {
+    uint32_t seen[4096 / 32] = {0};
+    int distinct = 0;
+    for (uint64_t k = 0; k < 32; k++) {
+      for (uint64_t j = 0; j < (uint64_t)span; j++) {
+        uint32_t index = corr_index(0x500040 + 2048 * k + j);
+        if (!(seen[index / 32] >> (index % 32) & 1)) distinct++;
+        seen[index / 32] |= 1u << (index % 32);
+      }
+    }
+    expect_value((uint64_t)distinct, 32 * (uint64_t)span,
+                 span == 1 ? "corr hash: 32 lines 128 KiB apart get 32 indices"
+                           : "corr hash: 32 nodes of 16 lines, 128 KiB apart, get 512 indices");
+  }
+}
+
 // P and M share an index with different tags, N shares P's index and tag
 static void test_corr_same_index(void) {
-  uint64_t p = 0x600123, mline = 0x601722, n = 0x1600122, y = 0x700000;
+  uint64_t p = 0x600123, mline = 0x601163, n = 0x1600122, y = 0x700000;
+  expect_value(corr_index(mline), corr_index(p), "same index: M aliases P");
+  expect(corr_tag(mline) != corr_tag(p), "same index: M and P differ in tag");
+  expect_value(corr_index(n), corr_index(p), "same index: N aliases P");
+  expect_value(corr_tag(n), corr_tag(p), "same index: N has P's tag");
   start_after_sweep(CORR_ONLY, 1);
   corr_row(0x10201);
   touch(PC_P, mline, 1);
@@ -2152,6 +2183,7 @@ int main(void) {
   test_spatial_pairs();
   test_spatial_apply();
   test_spatial_due_sampling();
+  test_corr_hash();
   test_corr_distance();
   test_corr_same_index();
   test_corr_exit();
