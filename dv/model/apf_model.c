@@ -27,7 +27,9 @@ void counter_add(uint32_t *counter) { counter_add_at(counter, m.cycle); }
 void counter_add_at(uint32_t *counter, uint64_t event_cycle) {
   uint64_t apart = event_cycle > m.clear_cycle ? event_cycle - m.clear_cycle : m.clear_cycle - event_cycle;
   if (apart <= COUNTER_LAG_CYCLES) m.counters_uncertain = 1;
-  if (event_cycle > m.last_counted) m.last_counted = event_cycle;
+  // Compared as a signed distance because reset in cycle 0 leaves last_counted
+  // just below zero
+  if ((int64_t)(event_cycle - m.last_counted) > 0) m.last_counted = event_cycle;
   if (!m.counters_cleared && *counter != APF_CNT_MAX) (*counter)++;
 }
 
