@@ -304,31 +304,41 @@ static int counter_read(uint32_t addr, uint32_t *data) {
   return status == 0 && !settled ? 2 : status;
 }
 
-static int counter_value(uint32_t addr, uint32_t *data) {
+// Storage of the counter at addr, or NULL with 1 for no counter and 2 for a
+// counter the model does not predict
+static uint32_t *counter_storage(uint32_t addr, int *status) {
+  *status = 0;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     if (!ENGINE_PRESENT(e)) continue;
-    if (addr == APF_CNT_ISSUED(e)) *data = m.engine_counter[e][ENG_ISSUED];
-    else if (addr == APF_CNT_USEFUL(e)) *data = m.engine_counter[e][ENG_USEFUL];
-    else if (addr == APF_CNT_LATE(e)) *data = m.engine_counter[e][ENG_LATE];
-    else if (addr == APF_CNT_USELESS(e)) *data = m.engine_counter[e][ENG_USELESS];
-    else if (addr == APF_CNT_INTAKE_DROP(e)) *data = m.engine_counter[e][ENG_INTAKE_DROP];
-    else if (addr == APF_CNT_BURST_DROP(e) || addr == APF_CNT_BURST_AGE_OUT(e) ||
-             addr == APF_CNT_QUEUE_FULL_DROP(e) || addr == APF_CNT_QUEUE_REPLACE(e))
-      return 2;
-    else continue;
-    return 0;
+    if (addr == APF_CNT_ISSUED(e)) return &m.engine_counter[e][ENG_ISSUED];
+    if (addr == APF_CNT_USEFUL(e)) return &m.engine_counter[e][ENG_USEFUL];
+    if (addr == APF_CNT_LATE(e)) return &m.engine_counter[e][ENG_LATE];
+    if (addr == APF_CNT_USELESS(e)) return &m.engine_counter[e][ENG_USELESS];
+    if (addr == APF_CNT_INTAKE_DROP(e)) return &m.engine_counter[e][ENG_INTAKE_DROP];
+    if (addr == APF_CNT_BURST_DROP(e) || addr == APF_CNT_BURST_AGE_OUT(e) ||
+        addr == APF_CNT_QUEUE_FULL_DROP(e) || addr == APF_CNT_QUEUE_REPLACE(e)) {
+      *status = 2;
+      return NULL;
+    }
   }
   switch (addr) {
-    case APF_CNT_DEMAND: *data = m.demand; return 0;
-    case APF_CNT_FILTERED: *data = m.filtered; return 0;
-    case APF_CNT_POLLUTION_HIT: *data = m.pollution_hits; return 0;
-    case APF_CNT_SPURIOUS: *data = m.spurious; return 0;
-    case APF_CNT_EPOCH: *data = m.epochs; return 0;
-    case APF_CNT_PATTERN_WRITE_DROP: *data = m.pattern_drops; return 0;
+    case APF_CNT_DEMAND: return &m.demand;
+    case APF_CNT_FILTERED: return &m.filtered;
+    case APF_CNT_POLLUTION_HIT: return &m.pollution_hits;
+    case APF_CNT_SPURIOUS: return &m.spurious;
+    case APF_CNT_EPOCH: return &m.epochs;
+    case APF_CNT_PATTERN_WRITE_DROP: return &m.pattern_drops;
     case APF_CNT_TIMEOUT:
-    case APF_CNT_QUEUE_AGE_OUT: return 2;
-    default: return 1;
+    case APF_CNT_QUEUE_AGE_OUT: *status = 2; return NULL;
+    default: *status = 1; return NULL;
   }
+}
+
+static int counter_value(uint32_t addr, uint32_t *data) {
+  int status;
+  const uint32_t *counter = counter_storage(addr, &status);
+  if (counter) *data = *counter;
+  return status;
 }
 
 static uint32_t levels_value(void) {
@@ -408,6 +418,18 @@ uint32_t apf_model_counter(uint32_t addr) {
   uint32_t value = 0;
   if (counter_value(addr & 0xFFFu, &value) != 0) return 0;
   return value;
+}
+
+// Refused while an event may still be on its way to the counter, because the
+// design could then count it on top of the forced value
+int apf_model_counter_preload(uint32_t addr, uint32_t value) {
+  ensure_ready();
+  int status;
+  uint32_t *counter = counter_storage(addr & 0xFFFu, &status);
+  if (!counter) return status;
+  if (m.cycle - m.last_counted <= COUNTER_LAG_CYCLES || m.counters_cleared) return 2;
+  *counter = value;
+  return 0;
 }
 
 // FRONT END

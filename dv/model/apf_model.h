@@ -33,6 +33,10 @@ int apf_model_outstanding_candidates(void);
 // QUERIES
 int apf_model_level(int engine);
 uint32_t apf_model_counter(uint32_t addr);
+// Sets the counter at addr to value, for a testbench that forces the design's
+// counter alike. Returns 0 when set, 1 for no counter at addr, or 2 when the
+// model does not predict that counter or an event is still within the counter lag.
+int apf_model_counter_preload(uint32_t addr, uint32_t value);
 
 #ifdef __cplusplus
 }

@@ -45,5 +45,9 @@ import "DPI-C" function int apf_model_outstanding_candidates();
 // QUERIES
 import "DPI-C" function int apf_model_level(input int engine);
 import "DPI-C" function int unsigned apf_model_counter(input int unsigned addr);
+import "DPI-C" function int apf_model_counter_preload(
+  input int unsigned addr,
+  input int unsigned value
+);
 
 `endif

@@ -413,6 +413,23 @@ static void test_counters(void) {
   expect_value(apf_model_counter(0x300), 1, "counter query global");
 }
 
+// A preloaded counter saturates, and a preload is refused where the forced
+// value could race an event or the model predicts no value
+static void test_counter_preload(void) {
+  start(0);
+  access_at(0x40, 0x1000, 0);
+  expect_value((uint64_t)apf_model_counter_preload(0x300, 0xFFFFFFFEu), 2, "preload: refused within the counter lag");
+  idle(16);
+  expect_value((uint64_t)apf_model_counter_preload(0x300, 0xFFFFFFFEu), 0, "preload: demand counter");
+  expect_value((uint64_t)apf_model_counter_preload(0x214, 5), 2, "preload: burst drops are not predicted");
+  expect_value((uint64_t)apf_model_counter_preload(0x3FC, 5), 1, "preload: no counter");
+  expect_read(0x300, 0xFFFFFFFEu, "preload: read back");
+  access_at(0x40, 0x2000, 0);
+  access_at(0x40, 0x3000, 0);
+  expect_read(0x300, 0xFFFFFFFFu, "preload: demand counter saturates");
+  expect_value(apf_model_counter(0x300), 0xFFFFFFFFu, "preload: counter query after saturation");
+}
+
 static void test_flush(void) {
   uint64_t base = 0x4000000 >> 6;
   start(0);
@@ -2154,6 +2171,7 @@ int main(void) {
   test_stride_plru();
   test_issue_rules();
   test_counters();
+  test_counter_preload();
   test_flush();
   test_refetch();
   test_status();
