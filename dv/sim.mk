@@ -5,6 +5,8 @@ SIM_JOBS ?= $(JOBS)
 SIM_OPT ?= -O2
 SIM_TB_OPT ?= -O0
 SIM_TB_SIZE := 4000000
+# State that the counter saturation test preloads
+SIM_DEFINES := +define+APF_TB_DEMAND_COUNTER=apf_tb_top.dut.u_regs.u_counters.global_count_o[0]
 SIM_RTL := $(if $(wildcard rtl/apf.f),-f rtl/apf.f,rtl/apf_pkg.sv \
   $(filter-out rtl/apf_pkg.sv rtl/apf_top.sv,$(wildcard rtl/apf_*.sv)) rtl/apf_top.sv)
 SIM_TB := dv/tb/apf_tb_pkg.sv dv/tb/apf_l2_model.sv dv/tb/apf_core_model.sv dv/tb/apf_tb_top.sv \
@@ -30,7 +32,7 @@ $(SIM_BIN): $(SIM_DEPS) $(SIM_EXTRA_DEPS)
 	done
 	ar rcs $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/c/*.o
 	$(VERILATOR) --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Idv/tb -Idv/tests -Idv/model \
+	  -Wno-fatal -Wno-lint -Wno-style -Idv/tb -Idv/tests -Idv/model $(SIM_DEFINES) \
 	  -LDFLAGS "$(abspath $(SIM_DIR)/libapf_dpi.a) -lz" $(SIM_RTL) $(SIM_TB) $(SIM_EXTRA) \
 	  --top-module apf_tb_top -Mdir $(SIM_DIR)/obj -o Vapf_tb_top \
 	  > $(SIM_DIR)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/build.log; exit 1; }

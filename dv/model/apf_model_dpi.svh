@@ -1,5 +1,6 @@
 `ifndef APF_MODEL_DPI_SVH
 `define APF_MODEL_DPI_SVH
+`define APF_MODEL_COUNTER_PRELOAD
 
 // LIFECYCLE
 import "DPI-C" function void apf_model_reset();

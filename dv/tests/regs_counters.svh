@@ -72,7 +72,7 @@ task automatic test_regs_counter_saturation();
 
   @(negedge clk);
   force `APF_TB_DEMAND_COUNTER = Preload;
-  apf_model_counter_preload(CntDemand, Preload);
+  if (apf_model_counter_preload(CntDemand, Preload) != 0) test_fail("the model refused the preload");
   @(negedge clk);
   release `APF_TB_DEMAND_COUNTER;
   reg_read(CntDemand, value);
