@@ -607,8 +607,10 @@ with at least one bit set.
 The duplicate and region proofs watch one arbitrary fixed line, which stands
 for every line. The induction needs helper assertions that tie the watched
 line to the queue state (a line the L2 holds is in flight, a recent line is in
-the recent-issue filter, a pending line is in neither). They read internal
-signals and are proven with the properties. The token proof takes as given
+the recent-issue filter, a pending line is in neither). Further helpers keep
+the spare slots in their place: the pending queue holds at most two valid
+entries in its three slots, and the recent-issue slot under the pointer is
+never valid. They read internal signals and are proven with the properties. The token proof takes as given
 that no two in-flight entries hold one line, which the duplicate proof shows
 for every line.
 

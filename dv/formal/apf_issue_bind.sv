@@ -36,8 +36,8 @@ bind apf_issue apf_pending_props #(
     .flush_i     (flush),
     .age_limit_i (settings_i.age_limit),
     .insert_i    (insert),
-    .insert_sel  (u_pending.insert_sel),
+    .write_slot  (u_pending.write_slot),
     .valid_q     (u_pending.valid_q),
-    .age_q       (u_pending.age_q),
+    .next_age_q  (u_pending.next_age_q),
     .tick_count_q(tick_count_q)
 );

@@ -21,12 +21,12 @@ module apf_issue_props
     input logic [Cfg.InflightEntries-1:0] inflight_valid_q,
     input logic [Cfg.InflightEntries-1:0] inflight_accepted_q,
     input logic [Cfg.InflightEntries-1:0][LineW-1:0] inflight_line_q,
-    input logic [Cfg.PendingEntries-1:0] pending_valid_q,
-    input logic [Cfg.PendingEntries-1:0][LineW-1:0] pending_line_q,
-    input logic [Cfg.PendingEntries-1:0][Cfg.PendingEntries-1:0] pending_older_q,
-    input logic [Cfg.RecentEntries-1:0] recent_valid_q,
-    input logic [Cfg.RecentEntries-1:0][LineW-1:0] recent_line_q,
-    input logic [(Cfg.RecentEntries > 1 ? $clog2(Cfg.RecentEntries) : 1)-1:0] recent_ptr_q,
+    input logic [Cfg.PendingEntries:0] pending_valid_q,  // queue and recent ring with their spare slots
+    input logic [Cfg.PendingEntries:0][LineW-1:0] pending_line_q,
+    input logic [Cfg.PendingEntries:0][Cfg.PendingEntries:0] pending_older_q,
+    input logic [Cfg.RecentEntries:0] recent_valid_q,
+    input logic [Cfg.RecentEntries:0][LineW-1:0] recent_line_q,
+    input logic [$clog2(Cfg.RecentEntries + 1)-1:0] recent_ptr_q,
     input logic [(Cfg.InflightEntries > 1 ? $clog2(Cfg.InflightEntries) : 1)-1:0] out_slot_q,
     input logic pick_valid_q,
     input cand_t pick_q
@@ -35,6 +35,8 @@ module apf_issue_props
   localparam int unsigned TableEntries = Cfg.InflightEntries;
   localparam int unsigned HeldSlots = TableEntries + 1;  // one spare slot shows an overflow
   localparam int unsigned RecentEntries = Cfg.RecentEntries;
+  localparam int unsigned RecentSlots = RecentEntries + 1;
+  localparam int unsigned PendingSlots = Cfg.PendingEntries + 1;
   localparam int unsigned HeldW = $clog2(HeldSlots + 1);
   localparam int unsigned WaitW = $clog2(ReadyBound + 1);
 
@@ -330,12 +332,13 @@ module apf_issue_props
   logic [SinceW-1:0] dup_since_next;
   logic [PtrW-1:0] dup_slot;
   logic [Cfg.InflightEntries-1:0] flight_dup;
-  logic [Cfg.PendingEntries-1:0] pend_dup;
-  logic [Cfg.PendingEntries-1:0] pend_region;
+  logic [PendingSlots-1:0] pend_dup;
+  logic [PendingSlots-1:0] pend_region;
   logic [Cfg.InflightEntries-1:0] flight_region;
-  logic [RecentEntries-1:0] recent_dup;
+  logic [RecentSlots-1:0] recent_dup;
   logic out_dup;
-  logic [10:0] helpers_ok;
+  logic [12:0] helpers_ok;
+  logic [$clog2(PendingSlots + 1)-1:0] pend_count;
   logic [OutstandW-1:0] flight_count;
   logic [Cfg.InflightEntries-1:0] flight_unaccepted;
 
@@ -351,16 +354,16 @@ module apf_issue_props
       dup_since_next = dup_since_q + 1'b1;
       if (32'(dup_since_q) + 1 >= RecentEntries) dup_recent_next = 1'b0;
     end
-    dup_slot = PtrW'((32'(recent_ptr_q) + 2 * RecentEntries - 1 - 32'(dup_since_next)) % RecentEntries);
+    dup_slot = PtrW'((32'(recent_ptr_q) + 2 * RecentSlots - 1 - 32'(dup_since_next)) % RecentSlots);
     for (int i = 0; i < Cfg.InflightEntries; i++) begin
       flight_dup[i] = inflight_valid_q[i] && inflight_line_q[i] == dup_line_q;
       flight_region[i] = inflight_valid_q[i] && inflight_line_q[i] == watch_line_q;
     end
-    for (int i = 0; i < Cfg.PendingEntries; i++) begin
+    for (int i = 0; i < PendingSlots; i++) begin
       pend_dup[i] = pending_valid_q[i] && pending_line_q[i] == dup_line_q;
       pend_region[i] = pending_valid_q[i] && pending_line_q[i] == watch_line_q;
     end
-    for (int i = 0; i < RecentEntries; i++) begin
+    for (int i = 0; i < RecentSlots; i++) begin
       recent_dup[i] = recent_valid_q[i] && recent_line_q[i] == dup_line_q;
     end
     out_dup = issue_valid_o && issue_o.line == dup_line_q;
@@ -382,8 +385,14 @@ module apf_issue_props
     if (flight_unaccepted != (issue_valid_o ? (Cfg.InflightEntries)'(1) << out_slot_q : '0)) begin
       helpers_ok[10] = 1'b0;
     end
-    for (int i = 0; i < Cfg.PendingEntries; i++) begin
-      for (int j = 0; j < Cfg.PendingEntries; j++) begin
+    if (32'(recent_ptr_q) >= RecentSlots || recent_valid_q[recent_ptr_q]) helpers_ok[11] = 1'b0;
+    pend_count = '0;
+    for (int i = 0; i < PendingSlots; i++) begin
+      pend_count = pend_count + $bits(pend_count)'(pending_valid_q[i]);
+    end
+    if (32'(pend_count) > Cfg.PendingEntries) helpers_ok[12] = 1'b0;
+    for (int i = 0; i < PendingSlots; i++) begin
+      for (int j = 0; j < PendingSlots; j++) begin
         if (i != j && pending_valid_q[i] && pending_valid_q[j] &&
             pending_older_q[i][j] == pending_older_q[j][i]) begin
           helpers_ok[7] = 1'b0;

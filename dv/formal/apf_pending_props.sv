@@ -4,20 +4,20 @@ module apf_pending_props
 #(
     parameter cfg_t Cfg = DefaultCfg
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    tick_i,
-    input logic                                    flush_i,
-    input logic [              AgeW-1:0]           age_limit_i,
-    input logic                                    insert_i,
-    input logic [Cfg.PendingEntries-1:0]           insert_sel,
-    input logic [Cfg.PendingEntries-1:0]           valid_q,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  tick_i,
+    input logic                                  flush_i,
+    input logic [            AgeW-1:0]           age_limit_i,
+    input logic                                  insert_i,
+    input logic [Cfg.PendingEntries:0]           write_slot,
+    input logic [Cfg.PendingEntries:0]           valid_q,
     // Entry ages and the tick phase, read only by the induction helpers of the proof
-    input logic [Cfg.PendingEntries-1:0][AgeW-1:0] age_q,
-    input logic [             TickW-1:0]           tick_count_q
+    input logic [Cfg.PendingEntries:0][AgeW-1:0] next_age_q,
+    input logic [           TickW-1:0]           tick_count_q
 );
 
-  localparam int unsigned NumEntries = Cfg.PendingEntries;
+  localparam int unsigned NumEntries = Cfg.PendingEntries + 1;  // with the spare slot
   localparam int unsigned WaitW = AgeW + TickW + 1;
 
   // An entry written between two ticks reaches age N at the N-th tick, so it
@@ -27,7 +27,7 @@ module apf_pending_props
   logic [NumEntries-1:0][AgeW-1:0] limit_q;  // largest limit since the write
   logic [NumEntries-1:0][WaitW-1:0] bound;
 
-  assign written = (insert_i && !flush_i) ? insert_sel : '0;
+  assign written = (insert_i && !flush_i) ? write_slot : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,12 +57,14 @@ module apf_pending_props
   // ASSERTIONS
 `ifdef FORMAL
   // Induction helpers: an entry is at most one tick phase older than its age
-  // in ticks, and its age stays below the largest limit since its write.
+  // in ticks, and its age after the next tick stays within the largest limit
+  // since its write.
   for (genvar i = 0; i < NumEntries; i++) begin : g_age
     f_age_helper :
     assert property (@(posedge clk_i) !rst_ni || !valid_q[i] ||
-                     (32'(wait_q[i]) <= TickCycles * 32'(age_q[i]) + 32'(tick_count_q) + 1 &&
-                      32'(age_q[i]) + 1 <= 32'(limit_q[i])));
+                     (32'(wait_q[i]) + TickCycles <=
+                      TickCycles * 32'(next_age_q[i]) + 32'(tick_count_q) + 1 &&
+                      next_age_q[i] != '0 && next_age_q[i] <= limit_q[i]));
   end
 
   for (genvar i = 0; i < NumEntries; i++) begin : g_residence
