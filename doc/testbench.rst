@@ -555,7 +555,7 @@ below.
        last flush. A candidate line that is only ever proposed outside its
        trigger's page or region is never issued.
      - smtbmc bitwuzla, k = 6
-     - 12 s
+     - 22 s
    * - ``issue.tokens``
      - ``apf_issue``
      - A request is loaded only while the in-flight count is below the cap
@@ -564,13 +564,13 @@ below.
        done of the previous cycle. A stalled request stays stable and is taken
        within 4 cycles when ready is never low for more than 3 cycles in a row.
      - smtbmc bitwuzla, k = 6
-     - 15 s
+     - 39 s
    * - ``issue.progress``
      - ``apf_issue``
      - A pending entry leaves the queue within 16 times the largest age limit
        in force since its write (32 cycles with the limit held at 1 or 2 ticks).
      - smtbmc bitwuzla, k = 6
-     - 4 s
+     - 7 s
    * - ``feedback``
      - ``apf_feedback``
      - Every level (``LEVELS`` and both generations) stays within 0 to 4,
@@ -591,7 +591,7 @@ below.
        Every spatial candidate lies in the trigger's 2 KiB region and is not
        the trigger line.
      - abc pdr
-     - 11 s
+     - 14 s
 
 The environment follows the L2's contract: a fill done names a line that the
 L2 holds, and a flush comes only while the L2 holds none. The progress and
