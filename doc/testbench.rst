@@ -592,7 +592,7 @@ the unit testbenches as well. The report adds each point over its instances.
        last flush. A candidate line that is only ever proposed outside its
        trigger's page or region is never issued.
      - smtbmc bitwuzla, k = 6
-     - 12 s
+     - 22 s
    * - ``issue.tokens``
      - ``apf_issue``
      - A request is loaded only while the in-flight count is below the cap
@@ -601,13 +601,13 @@ the unit testbenches as well. The report adds each point over its instances.
        done of the previous cycle. A stalled request stays stable and is taken
        within 4 cycles when ready is never low for more than 3 cycles in a row.
      - smtbmc bitwuzla, k = 6
-     - 15 s
+     - 39 s
    * - ``issue.progress``
      - ``apf_issue``
      - A pending entry leaves the queue within 16 times the largest age limit
        in force since its write (32 cycles with the limit held at 1 or 2 ticks).
      - smtbmc bitwuzla, k = 6
-     - 4 s
+     - 7 s
    * - ``feedback``
      - ``apf_feedback``
      - Every level (``LEVELS`` and both generations) stays within 0 to 4,
@@ -628,7 +628,7 @@ the unit testbenches as well. The report adds each point over its instances.
        Every spatial candidate lies in the trigger's 2 KiB region and is not
        the trigger line.
      - abc pdr
-     - 11 s
+     - 14 s
 
 The environment follows the L2's contract: a fill done names a line that the
 L2 holds, and a flush comes only while the L2 holds none. The progress and
@@ -644,8 +644,10 @@ with at least one bit set.
 The duplicate and region proofs watch one arbitrary fixed line, which stands
 for every line. The induction needs helper assertions that tie the watched
 line to the queue state (a line the L2 holds is in flight, a recent line is in
-the recent-issue filter, a pending line is in neither). They read internal
-signals and are proven with the properties. The token proof takes as given
+the recent-issue filter, a pending line is in neither). Further helpers keep
+the spare slots in their place: the pending queue holds at most two valid
+entries in its three slots, and the recent-issue slot under the pointer is
+never valid. They read internal signals and are proven with the properties. The token proof takes as given
 that no two in-flight entries hold one line, which the duplicate proof shows
 for every line.
 
