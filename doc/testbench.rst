@@ -299,19 +299,11 @@ specification, fed with the recorded port accesses through a model of the recent
 with the recent-issue filter applied to its candidates. The correlation tests keep their
 accesses 25 cycles apart, so every candidate of an access is out before the next one.
 
-A spatial pattern is stored only when its generation is replaced, so the spatial tests learn a
-footprint and then allocate 63 or more fresh regions before they replay it. The correlation
-tests walk chains of lines 128 KiB apart, which share one L2 set and therefore miss on every
-pass.
-Register, range and all-engine tests
-------------------------------------
-
-These tests drive the block through APB and the ports only, and the model is the reference for
-every request and every register read. They share a port monitor and helpers in
-``regs_common.svh`` (requests and feedback events by source, tokens still waiting for a fill
-done, the lines presented in each cycle, the mixed load for all four engines) and the engine
-phases in ``range_common.svh``. Tests that need the spatial or correlation engine wait until
-``STATUS`` shows the table sweep finished, because the sweep drops their accesses.
+A spatial pattern is stored only when its generation is replaced, and it is replayed only once
+a second generation of the same trigger has shared a line with it besides the trigger. The
+spatial tests therefore learn each footprint twice, and allocate 63 or more fresh regions after
+each generation, before they replay it. The correlation tests walk chains of lines 128 KiB
+apart, which share one L2 set and therefore miss on every pass.
 
 .. list-table::
    :header-rows: 1
@@ -319,14 +311,15 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
    * - Test
      - What it drives and checks
    * - ``spatial_footprint``
-     - Two random footprints of one PC at offsets 5 and 20, replayed on six regions in order,
-       and an offset that was never learned
+     - Two random footprints of one PC at offsets 5 and 20, nothing proposed while they are
+       learned, replayed on six regions in order, and an offset that was never learned
    * - ``spatial_write_read``
      - The read of a pattern in the cycle after its write: by the replacing access itself, on
        lane 1 of the same port cycle, and one, two and five port cycles later
    * - ``spatial_buffer_full``
      - Six allocations in consecutive cycles, two pattern write drops, a trigger that reads a
-       dropped write and one that reads a buffered write, then the other four generations
+       dropped write (and finds the unconfirmed first generation) and one that reads a
+       buffered write, then the other four generations
    * - ``spatial_limits``
      - A full pattern replayed with distance 1, 2, 16, 20 and 64 and degree 1, 2 and 8, at
        offsets 0, 10 and 31
@@ -355,7 +348,8 @@ Table sweep tests
 -----------------
 
 Both tests train the spatial and correlation tables, show that each proposes lines, and then
-send misses to random lines, one every fourth cycle, while the sweep runs. These misses never
+use every line of the replayed spatial region, so the pattern is still stored confirmed when
+the sweep starts. They then send misses to random lines, one every fourth cycle, while the sweep runs. These misses never
 repeat and never share a region, so after the sweep no spatial or correlation request may
 appear. ``STATUS`` is polled until bit 8 clears, which must happen within one cycle of the end
 of the correlation sweep. Because the intake FIFOs hold no backlog at this rate, an access
@@ -395,6 +389,22 @@ measure the prefetcher.
 
 ``perf_kernels`` runs ``hash_probe`` and ``gather`` and reports coverage, accuracy and
 timeliness without a target.
+
+Register, range and all-engine tests
+------------------------------------
+
+These tests drive the block through APB and the ports only, and the model is the reference for
+every request and every register read. They share a port monitor and helpers in
+``regs_common.svh`` (requests and feedback events by source, tokens still waiting for a fill
+done, the lines presented in each cycle, the mixed load for all four engines) and the engine
+phases in ``range_common.svh``. Tests that need the spatial or correlation engine wait until
+``STATUS`` shows the table sweep finished, because the sweep drops their accesses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
    * - ``regs_reset``
      - Every register, counter and epoch register at its reset value after power-up and after
        a reset in the middle of traffic with every register changed, ``STATUS`` with the sweep

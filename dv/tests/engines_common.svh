@@ -122,6 +122,15 @@ function automatic void spatial_expected(input logic [RegionLines-1:0] pattern, 
   end
 endfunction
 
+// The pattern a trigger replays after two generations of it with footprints first and second.
+// The second is stored confirmed when the two share a line besides the trigger.
+function automatic logic [RegionLines-1:0] spatial_confirmed(input logic [RegionLines-1:0] first,
+                                                             input logic [RegionLines-1:0] second,
+                                                             input int t);
+  logic [RegionLines-1:0] trigger_bit = RegionLines'(1) << t;
+  return (first & second & ~trigger_bit) != '0 ? second : '0;
+endfunction
+
 function automatic logic [LineW-1:0] spatial_line(input logic [LineW-1:0] region_first,
                                                   input int region, input int offset);
   return region_first + LineW'(region) * RegionLines + LineW'(offset);
@@ -370,14 +379,24 @@ function automatic int unsigned sweep_ctrl();
 endfunction
 
 // Fills both tables and shows that each proposes lines: a full spatial pattern at offset 8,
-// replayed once, and two passes over a correlation chain.
+// learned twice and replayed once, and two passes over a correlation chain. The replayed region
+// is then used whole, so the background traffic that ends its generation stores the pattern
+// confirmed again and only the sweep can remove it.
 task automatic sweep_train(input logic [LineW-1:0] area, output logic [LineW-1:0] chain[$]);
   longint spatial_before = eng_issued_by[EngSpatial];
   longint corr_before = eng_issued_by[EngCorr];
   spatial_learn(SweepSpatialPc, area, 8, '1);
   spatial_fill(SweepFillerPc, area + 46'h1000, 66);
+  spatial_learn(SweepSpatialPc, area + RegionLines, 8, '1);
+  spatial_fill(SweepFillerPc, area + 46'h4000, 66);
   wait_idle();
   direct_access(SweepSpatialPc, {area + 46'h2000 + 46'd8, 6'h0}, 1);
+  wait_idle();
+  for (int o = 0; o < RegionLines; o++) begin
+    if (o == 8) continue;
+    direct_access(SweepSpatialPc, {area + 46'h2000 + LineW'(o), 6'h0}, 1);
+    direct_gap(2);
+  end
   corr_chain(area + 46'h40_0000 + 46'h7D, 40, chain);
   corr_walk(chain);
   corr_walk(chain);

@@ -13,11 +13,13 @@ task automatic test_spatial_limits();
   eng_sweep_done();
   set_exact(1);
 
-  // every line of the region, learned at offsets 10, 0 and 31
-  spatial_learn(pc, learn, 10, full);
-  spatial_learn(pc, learn + RegionLines, 0, full);
-  spatial_learn(pc, learn + 2 * RegionLines, 31, full);
-  spatial_fill(64'h0000_0000_8005_5404, filler, 67);
+  // every line of the region, learned twice at offsets 10, 0 and 31
+  for (int round = 0; round < 2; round++) begin
+    spatial_learn(pc, learn + LineW'(3 * round) * RegionLines, 10, full);
+    spatial_learn(pc, learn + LineW'(3 * round + 1) * RegionLines, 0, full);
+    spatial_learn(pc, learn + LineW'(3 * round + 2) * RegionLines, 31, full);
+    spatial_fill(64'h0000_0000_8005_5404, filler + LineW'(67 * round) * RegionLines, 67);
+  end
   wait_idle();
 
   foreach (settings[i]) begin

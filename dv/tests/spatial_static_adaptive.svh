@@ -38,8 +38,12 @@ task automatic test_spatial_static_adaptive();
   eng_sweep_done();
   set_exact(1);
 
-  spatial_learn(pc, line_of(52'h0_7400_0000), 16, '1);
-  spatial_fill(64'h0000_0000_8005_7404, line_of(52'h0_7500_0000), 66);
+  // two generations of the full region at offset 16
+  for (int round = 0; round < 2; round++) begin
+    spatial_learn(pc, line_of(52'h0_7400_0000) + LineW'(round) * RegionLines, 16, '1);
+    spatial_fill(64'h0000_0000_8005_7404,
+                 line_of(52'h0_7500_0000) + LineW'(66 * round) * RegionLines, 66);
+  end
   wait_idle();
 
   // epoch 1, adaptive at level 2: 32 lines never used

@@ -1,10 +1,14 @@
-// Learns one generation and makes it the least recently used entry with 63 fresh regions.
+// Learns two generations of one footprint, the first ended by 64 fresh regions, and makes the
+// second the least recently used entry with 63 more.
 task automatic spatial_wr_prepare(input logic [PcW-1:0] pc, input int t,
                                   input logic [RegionLines-1:0] pattern,
                                   input logic [LineW-1:0] learn_line,
                                   input logic [LineW-1:0] filler_line);
+  logic [PcW-1:0] filler_pc = 64'h0000_0000_8005_3000;
   spatial_learn(pc, learn_line, t, pattern);
-  spatial_fill(64'h0000_0000_8005_3000, filler_line, 63);
+  spatial_fill(filler_pc, filler_line, 64);
+  spatial_learn(pc, learn_line + RegionLines, t, pattern);
+  spatial_fill(filler_pc, filler_line + 64 * RegionLines, 63);
   wait_idle();
 endtask
 
@@ -38,11 +42,12 @@ task automatic test_spatial_write_read();
     // offset 0 is left to the fillers, whose writes would replace the pattern
     t = rng.range(1, RegionLines - 1);
     pattern = RegionLines'(rng.next()) | (32'h1 << t);
-    spatial_wr_prepare(pc, t, pattern, learn + LineW'(v) * RegionLines,
-                       filler + LineW'(v) * 64 * RegionLines);
+    spatial_wr_prepare(pc, t, pattern, learn + LineW'(2 * v) * RegionLines,
+                       filler + LineW'(v) * 128 * RegionLines);
 
-    // The first access below replaces the generation just learned, whose write enters the
-    // buffer, and the access with the learned PC and offset reads that index.
+    // The first access below replaces the second generation, whose write enters the buffer,
+    // and the access with the learned PC and offset reads that index. Only that write carries
+    // the confirmed bit, because the SRAM still holds the first generation's.
     trigger_region = fresh + LineW'(2 * v) * RegionLines;
     first = eng_issues.size();
     if (spacing[v] < 0) begin
@@ -54,7 +59,7 @@ task automatic test_spatial_write_read();
     end
     wait_idle();
 
-    spatial_expected(pattern, t, 64, 8, offsets);
+    spatial_expected(spatial_confirmed(pattern, pattern, t), t, 64, 8, offsets);
     expected.delete();
     foreach (offsets[i]) expected.push_back(trigger_region + LineW'(offsets[i]));
     eng_lines_from(first, EngSpatial, seen);
