@@ -6,6 +6,7 @@ module apf_corr_tb;
   localparam int unsigned History = DefaultCfg.CorrHistory;
   localparam int unsigned NearLatency = 3;  // exit to burst push at distance 1
   localparam int unsigned FarLatency = 4;
+  localparam int unsigned DrainLimit = 1000;  // cycles, far above eight exits
 
   typedef struct {
     logic [LineW-1:0] line;
@@ -319,8 +320,18 @@ module apf_corr_tb;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // An intake that stops popping fails here rather than hanging the run
   task automatic drain();
-    while (queue.size() != 0) @(negedge clk);
+    int waited;
+    waited = 0;
+    while ((queue.size() != 0) && (waited < DrainLimit)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (queue.size() != 0) begin
+      check($sformatf("intake drains within %0d cycles", DrainLimit), 1'b0);
+      queue.delete();
+    end
     idle(20);
   endtask
 
