@@ -76,8 +76,9 @@ Findings
        replacements are counted per engine. The testbench accepts any
        proposing engine as the source.
      - ``dr6_adaptive`` (levels compared with the model every epoch),
-       ``smoke`` and ``stream_static_adaptive``. No test yet runs both engines
-       adaptive over several epochs with exact level checks.
+       ``adaptive_two`` (two or more engines adaptive, ``LEVELS`` and the
+       epoch registers checked exactly every epoch), ``smoke`` and
+       ``stream_static_adaptive``
    * - DR-7
      - A 96-byte struct stride touches lines 0, 1, 3, 4, 6. Line deltas
        alternate and never confirm.
@@ -91,8 +92,8 @@ Findings
      - high
      - The target is measured on a list of at most 2,048 nodes laid out to
        conflict in the L2 model's sets.
-     - Not built: the correlation engine is not in this version (the
-       ``list_walk_2048`` and ``list_walk_40000`` traces exist)
+     - ``perf_list_walk`` (2,048 nodes placed 128 KiB apart, and 40,000
+       nodes reported against the 4,096 / nodes bound)
    * - DR-9
      - Replaying loads alone at two a cycle needs about 150 prefetches in
        flight and 150 lines of distance, against 48 and 64.
@@ -108,8 +109,8 @@ Findings
      - high
      - The PC hash and set read moved to cycle 1, the first target needs no
        multiply, the pick is registered in cycle 4.
-     - ``latency6``, ``make synth`` (the stride compare stage still misses
-       575 MHz, listed in the README's known issues)
+     - ``latency6``, ``make synth`` (every unit meets 575 MHz with at least
+       355 ps of slack before placement)
    * - DR-11
      - A unit-stride sweep with a full L2 sets a victim bit on every fill,
        and a 65,536-access epoch makes 86% of misses test positive.
