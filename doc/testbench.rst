@@ -470,6 +470,43 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
        below 10% of demand accesses from the third epoch, and the requests of each engine in
        the first epoch are printed
 
+Review tests
+------------
+
+Each finding of the review of the spatial and correlation engines (N-1 to
+N-7 in the design review) has a top-level test in exact mode with every
+engine enabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``rev_record_copy``
+     - 256-byte records copied in 8-byte steps. Covered accesses feed the
+       spatial footprints, and coverage with every engine is printed beside
+       the same run with the stride engine off and must not be lower.
+   * - ``rev_page_stride``
+     - Region mode 4 KiB and a column walk at a 4 KiB pitch. The accesses
+       stay uncovered and the correlation engine learns them.
+   * - ``rev_spatial_pairs``
+     - Pairs at the spatial intake (one region, two regions, a covered first
+       access to an absent region), each with a degree write or a flush in
+       the following cycles.
+   * - ``rev_sweep_flood``
+     - Two misses a cycle from the first cycle after reset. Intake drops are
+       read 5 cycles after the last access and again once the FIFOs are
+       empty.
+   * - ``rev_epoch_read``
+     - ``LEVELS`` and the epoch registers read back to back across epoch
+       ends.
+   * - ``rev_disable_midop``
+     - A disable right after a spatial allocation and a correlation
+       prediction, then the same region and line again.
+   * - ``rev_buffer_rate``
+     - One allocation a cycle for 100 cycles. Pattern write drops and the
+       later replays follow the model.
+
 Writing a test
 --------------
 
