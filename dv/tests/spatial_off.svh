@@ -17,8 +17,11 @@ task automatic test_spatial_off();
   eng_sweep_done();
   set_exact(1);
 
-  spatial_learn(pc, learn, 16, full);
-  spatial_fill(64'h0000_0000_8005_6404, filler, 65);
+  // two generations of the full region at offset 16
+  for (int round = 0; round < 2; round++) begin
+    spatial_learn(pc, learn + LineW'(round) * RegionLines, 16, full);
+    spatial_fill(64'h0000_0000_8005_6404, filler + LineW'(65 * round) * RegionLines, 65);
+  end
   wait_idle();
 
   // engine disabled, then the global enable cleared: triggers are discarded and allocate nothing
