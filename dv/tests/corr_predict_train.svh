@@ -16,13 +16,13 @@ task automatic test_corr_predict_train();
   corr_chain(line_of(52'h0_8000_0000) + 46'h15, 37, chain);
   position = rng.range(4, 30);
   x = chain[position];
-  y = x ^ (46'h1 << 11) ^ (46'h1 << 23);
+  y = x ^ (46'h1 << 5) ^ (46'h1 << 23);
   x_alias = x ^ (46'h1 << 24) ^ (46'h1 << 36);
-  if (line_hash(y) != line_hash(x) || corr_tag(y) == corr_tag(x) ||
-      line_hash(x_alias) != line_hash(x) || corr_tag(x_alias) != corr_tag(x))
+  if (corr_index(y) != corr_index(x) || corr_tag(y) == corr_tag(x) ||
+      corr_index(x_alias) != corr_index(x) || corr_tag(x_alias) != corr_tag(x))
     test_fail("the lines of one index are built wrong");
   foreach (chain[i])
-    if (i != position && line_hash(chain[i]) == line_hash(x))
+    if (i != position && corr_index(chain[i]) == corr_index(x))
       test_fail("a chain line shares the index under test");
   foreach (chain[i]) begin
     walk.push_back(chain[i]);

@@ -202,6 +202,11 @@ corr_entry_t      corr_table[int];
 logic [LineW-1:0] corr_history[$];  // newest first
 logic [LineW-1:0] corr_recent[$];  // recent-issue filter, oldest first
 
+// Correlation index, the middle term rotated by six bits
+function automatic logic [11:0] corr_index(input logic [LineW-1:0] line);
+  return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+endfunction
+
 function automatic logic [11:0] corr_tag(input logic [LineW-1:0] line);
   return line[23:12];
 endfunction
@@ -215,7 +220,7 @@ endfunction
 function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int distance,
                                        input int degree, output logic [LineW-1:0] cands[$]);
   corr_entry_t entry;
-  int index = int'(line_hash(line));
+  int index = int'(corr_index(line));
 
   // predict
   cands.delete();
@@ -230,7 +235,7 @@ function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int d
   // train
   if (corr_history.size() >= distance) begin
     logic [LineW-1:0] previous = corr_history[distance-1];
-    int slot = int'(line_hash(previous));
+    int slot = int'(corr_index(previous));
     if (corr_table.exists(slot) && corr_table[slot].valid &&
         corr_table[slot].tag == corr_tag(previous)) begin
       entry = corr_table[slot];
