@@ -10,7 +10,7 @@ MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
 .PHONY: ci lint elab test unit model-test mutants traces clean formal
 
-ci: lint elab formal test mutants
+ci: lint elab formal test mutants coverage
 
 # LINT AND ELABORATION
 lint:

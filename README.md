@@ -2,27 +2,23 @@
 
 Aylmer-PF is an L2 data prefetch engine for a server-class RISC-V core. It sits
 beside the L2 tag pipeline on the L2 clock, takes two demand observations a
-cycle, trains its engines on them and sends at most one prefetch a cycle into
+cycle, trains four engines on them and sends at most one prefetch a cycle into
 the L2's prefetch queue. It keeps up to 48 prefetches in flight and throttles
 each engine in a closed loop on accuracy, lateness, pollution and mesh load.
-The registers sit behind an APB4 slave.
-
-This version contains the training front end, the per-PC stride engine, the
-stream engine, the issue queue, the feedback controller and the registers. The
-spatial and correlation engines are not built yet. Their enable bits read as
-zero and their register blocks are unmapped. The stream engine is built but
-starts disabled (see the known issues).
+The registers sit behind an APB4 slave. Every engine is enabled at reset.
 
 ```
- training x2 ──► apf_train ──────────────► apf_stride ──► burst FIFO ──┐
-  (always ready)  filter, epoch, stamp ─► intake FIFO ─► apf_stream ───┤
-                      │                                                ▼
-                      │                                   apf_issue ──► issue port
-                      ▼                                   pick, check,   (valid/ready)
- feedback ───────► apf_feedback ── levels ──► engines     queue, tokens
- mesh load ──────►  epoch counts, pollution filter          ▲
-                                                            │ fill done
- APB4 ───────────► apf_regs ── settings ──► every unit ─────┘
+ training x2 ──► apf_train ──┬──────────────► apf_stride ──► burst FIFO ──┐
+  (always ready)  filter,    │ covered mark ◄──────┘                      │
+                  epoch,     ├─► intake FIFO ─► apf_stream ───────────────┤
+                  stamp      ├─► intake FIFO ─► apf_spatial ─ pattern RAM ┤
+                      │      └─► intake FIFO ─► apf_corr ─── successor RAM┤
+                      │                                                   ▼
+                      ▼                                      apf_issue ──► issue port
+ feedback ───────► apf_feedback ── levels ──► engines        pick, check,  (valid/ready)
+ mesh load ──────►  epoch counts, pollution filter           queue, tokens
+                                                               ▲
+ APB4 ───────────► apf_regs ── settings ──► every unit         │ fill done
 ```
 
 ## Features
@@ -31,20 +27,29 @@ starts disabled (see the known issues).
   filter and lane-to-lane compare.
 - Stride engine: 256 entries (8 ways x 32 sets, tree pseudo-LRU), byte-precise
   strides with a sub-line rule, 2-bit confidence, run-ahead to the programmed
-  distance and degree, both lanes applied in order every cycle.
+  distance and degree, both lanes applied in order every cycle. An access it
+  covers trains neither the stream nor the correlation engine and only sets a
+  footprint bit in the spatial engine.
 - Stream engine: 32 trackers matched on a window around the last demand and
   the head, both directions, programmable confirmations, run-ahead to 64 lines
-  inside the tracker's own page or region, fed by an 8-entry intake FIFO.
+  inside the tracker's own page or region.
+- Spatial engine: 64 active generations of 2 KiB regions with true LRU, a
+  2,048 x 39 pattern history table in one SRAM macro with a searched 4-entry
+  write buffer, and replay only of patterns that two generations confirmed.
+- Correlation engine: 4,096 successor entries (two successors each) in SRAM, a
+  64-entry history for training at distance 1 to 64.
+- Both SRAM tables are cleared by a hardware sweep after reset and after flush.
 - Issue queue: confidence pick, page or region clip, 64-entry recent-issue
   filter, 16-entry pending queue with merge, replacement and age limit, 48
   in-flight entries with tokens taken at the output register and returned
   exactly once, timeouts that keep their token, flush.
-- Feedback controller: per-engine epoch counts from port events, a 4,096-bit
-  pollution filter, fixed-point level rules without a divider, mesh ceilings,
-  level-0 sampling, levels applied from the 16th access after an epoch end.
+- Feedback controller: per-engine issued, useful, late and useless counts per
+  epoch from port events, a 4,096-bit pollution filter, fixed-point level rules
+  without a divider, mesh ceilings, level-0 sampling. The last epoch's counts
+  are readable beside the levels they produced.
 - Every mode at run time: engine enables, static or adaptive level, distance 1
   to 64, degree 1 to 8, 4 KiB or 2 MiB regions, cap 1 to 48, epoch 1,024 to
-  65,536, every threshold. The 32-bit counters and the C register header
+  65,536, every threshold. 32-bit saturating counters and a C register header
   (`sw/apf_regs.h`) cover the whole map.
 
 The interface, the L2's contract and the register map are in
@@ -58,12 +63,15 @@ make ci
 ```
 
 runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make
-elab` (Yosys reads the design and fails on a latch, a loop, an undriven or
-multiply driven net or an inferred memory), `make test` (reference-model
-self-test, unit testbenches, top-level tests) and `make mutants`. `.ci/run`
-installs what is missing, runs the same four stages one after the other and
-ends with the time of each. The tools are Verilator 5.052, slang, Yosys 0.69,
-eqy, gcc with zlib and Python 3.
+elab` (Yosys reads the design with the ASAP7 RAM macros as black boxes and
+fails on a latch, a loop, an undriven or multiply driven net or an inferred
+memory), `make formal` (SymbiYosys proofs at small sizes), `make test`
+(reference-model self-test, unit testbenches, top-level tests), `make
+mutants` and `make coverage` (line and branch coverage of the RTL over the
+regression, with the test plan's cover points bound in). `.ci/run` installs what is missing, runs the same stages one after
+the other and ends with the time of each. The tools are Verilator 5.052,
+slang, Yosys 0.69, SymbiYosys with yices and bitwuzla, eqy, gcc with zlib and
+Python 3. `make synth` (about 50 minutes) runs outside CI.
 
 The kernel traces in `dv/tests/cases/traces/` are generated by `make traces`
 (outside CI) from the C kernels in `dv/kernels/`. They are built with
@@ -74,71 +82,104 @@ loads that `spike --log-commits` would.
 
 ## Measured results
 
-All figures below come from `make test` (the top-level test named in the last
-column prints them on a line starting with `figure:`), with the 60-cycle memory
-model, a cap of 48 and the reset configuration. Coverage is (prefetch hits +
-late merges) over the baseline misses of the same trace with the block
-disabled, accuracy is useful over issued, and timeliness is prefetch hits over
-(prefetch hits + late merges), all counted by the testbench's L2 model. The
-kernels' data is mapped in 2 MiB pages. The 4 KiB columns map it in 4 KiB pages
-on scattered frames and are reported only.
+Every figure below comes from `make test` (the top-level test named in the
+last column prints it on a line starting with `figure:`), with the 60-cycle
+memory model, a cap of 48 and the reset configuration, which has every engine
+enabled. Coverage is (prefetch hits + late merges) over the baseline misses of
+the same trace with the block disabled, accuracy is useful over issued, and
+timeliness is prefetch hits over (prefetch hits + late merges), all counted by
+the testbench's L2 model. The kernels' data is mapped in 2 MiB pages. The 4 KiB
+columns map it in 4 KiB pages on scattered frames and are reported only.
 
 | Trace | Target | 2 MiB pages: coverage, accuracy, timely | 4 KiB pages | Test |
 |---|---|---|---|---|
 | array_sweep (unit stride, 28 cycles per new line) | 90%, 80%, 80% | 100.0%, 99.8%, 100.0% | 95.3%, 100.0%, 96.7% | perf_unit_stride |
-| struct_stride_96 (4.5 cycles per new line) | 90%, 80%, 80% | 100.0%, 99.9%, 99.8% | 90.6%, 97.5%, 55.4% | perf_const_stride |
-| struct_stride_160 (4.5 cycles per new line) | 90%, 80%, 80% | 99.9%, 99.8%, 99.6% | 84.4%, 95.6%, 19.4% | perf_const_stride |
+| struct_stride_96 (4.5 cycles per new line) | 90%, 80%, 80% | 100.0%, 99.9%, 99.8% | 89.1%, 89.2%, 51.3% | perf_const_stride |
+| struct_stride_160 (4.5 cycles per new line) | 90%, 80%, 80% | 99.9%, 99.8%, 99.6% | 84.4%, 90.6%, 16.7% | perf_const_stride |
 
 | Measure | Target | Measured | Test |
 |---|---|---|---|
 | Accuracy at struct strides of 24, 48, 80, 96 and 160 bytes | 80% | 99.8%, 99.9%, 99.9%, 99.9%, 99.8% | dr7_struct |
-| Issued per demand access, uniform random lines | below 10% by the third epoch | 0.0% in every epoch | perf_random_lines |
-| Issued per demand access, random short stride runs | below 10% by the third epoch | 181%, 101%, 8.1% in epochs 1 to 3 | perf_random_runs |
+| Issued per demand access, uniform random lines | below 10% by the third epoch | 0.0% in every epoch; no engine issued in the first epoch, so the trace does not demonstrate the target | perf_random_lines |
+| Issued per demand access, random short stride runs | below 10% by the third epoch | 181%, 104%, 14.6% in epochs 1 to 3 (seed 2: 10.5%); missed, see the known issues | perf_random_runs |
 | First stride prefetch after the confirming access | 6 cycles | 6 cycles on lane 0, on lane 1, and on lane 1 behind lane 0 | latency6 |
-| List walk, second pass | 50% | not measured (no correlation engine yet) | |
+| List walk, second pass, 2,048 nodes in conflicting L2 sets | 50% | 5.1% with the correlation index before its rotation; missed | perf_list_walk |
+| List walk, second pass, 40,000 nodes (bound 4,096 / nodes = 10.2%) | none | 0.0% with the index before its rotation | perf_list_walk |
+| hash_probe kernel (before the correlation index was rotated) | none | 3.0% coverage, 58.2% accuracy, 92.4% timely | perf_kernels |
+| gather kernel (before the correlation index was rotated) | none | 12.7% coverage, 97.8% accuracy, 100.0% timely | perf_kernels |
 
-With the stream engine enabled beside the stride engine (`perf_all_engines`),
-array_sweep stays at 100.0%, 99.8%, 100.0%, but struct_stride_96 falls to
-100.0%, 77.3%, 99.7% and struct_stride_160 to 96.1%, 40.1%, 58.3%. The stream
-tests (`stream_*`, `dr4_two_streams` with 99.6% coverage of each of two
-interleaved streams, `dr4_scattered_hits` with 100.0%) run with the stride
-engine off.
+`make coverage` gave 100% of the RTL's lines (517) and branches (595) after
+13 exclusions, each with its reason in `dv/coverage/exclusions.txt`, and hit
+every one of its 28 cover points. `perf_list_walk` is left out of the coverage
+run for its length (`dv/coverage/skip.txt`).
 
-`make synth` (outside CI, about 30 minutes) synthesizes the full-size design on
-ASAP7 and times it at the slow corner at 575 MHz before placement. It was run
-once, before the stride engine's compare stage was restructured and before the
-stream engine joined. That run gave 352,415 cells and 44,679 um2, and a worst
-slack of -536 ps. Every failing path was in the stride engine's compare stage
-and its burst generator. The front end (+642 ps), issue queue (+202 ps),
-feedback controller (+268 ps) and registers (+452 ps) met the clock. The
-current RTL has not been through `make synth`.
+`make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
+and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
+before placement, on data pins. The last run gave 514,105 cells and 92,136 um2
+(about 25,400 um2 of it in the macros), no failing endpoint, and these worst
+slacks per unit:
+
+| Unit | Worst slack |
+|---|---|
+| apf_train | +599.9 ps |
+| apf_stride | +355.1 ps |
+| apf_stream | +368.8 ps |
+| apf_spatial | +448.9 ps |
+| apf_corr | +532.0 ps |
+| apf_issue | +593.9 ps |
+| apf_feedback | +619.8 ps |
+| apf_regs | +561.4 ps |
+| block outputs | +475.2 ps |
+
+That run preceded the last change to the correlation index hash (one
+rotation of its XOR terms), which has not been through `make synth`. `make
+pnr` (placement and routing) has not been run.
 
 ## Known issues
 
 Each line is a known gap of this version and its reason.
 
-- The spatial and correlation engines are not in the block. Their enable bits
-  read zero and their register blocks are unmapped, so the list-walk target is
-  not measured yet.
-- The stream engine starts disabled. Beside the stride engine it follows the
-  prefetch hits of a struct stride and proposes the lines the stride skips, so
-  with both enabled the accuracy on struct_stride_96 and struct_stride_160 is
-  77.3% and 40.1% against the 80% target (`perf_all_engines`, listed as
-  failing). The throttle lowers the stream engine to level 0 within two epochs,
-  but level 0 still lets one trigger in eight through.
-- 575 MHz is not met. The last `make synth` run, on the RTL before the stride
-  compare stage was restructured, missed by 536 ps in that stage and by 83 ps
-  in the burst generator. The restructure has not been through `make synth`.
-- The stream engine's own timing has only been estimated outside the flow
-  (about 40 ps short), not through `make synth`.
-- A uniform random trace provokes no stride candidates at all, so
-  `perf_random_lines` shows the target met trivially. The throttle is shown on
-  random short stride runs instead (`perf_random_runs`).
-- One PC touching two new lines every cycle cannot have every line prefetched,
-  because the block issues one prefetch a cycle. The densest sweep that
-  `dr2_two_lanes` covers without a burst drop is a pair of lines every 6 cycles.
-- With 4 KiB pages on scattered frames the stride engine restarts its run-ahead
-  in every page, so struct strides of 96 and 160 bytes are mostly late
-  (timeliness 55% and 19%). No target applies to these runs.
-- Formal proofs (SymbiYosys), coverage and the layout (`make pnr`) are not part
-  of this version.
+- Random short stride runs miss the throttle target with every engine
+  enabled: epoch 3 issues 14.6% (seed 2: 10.5%) of demand accesses against
+  10%, and epoch 4 is at 8.4%. The stride engine alone issues about 8% at
+  level 0. The spatial engine replays patterns that two random runs happened
+  to confirm and issues too few requests an epoch to be judged, so the
+  throttle leaves it at level 1 or 2 (`perf_random_runs`, listed as failing).
+- Uniform random lines provoke no candidate from any engine, so
+  `perf_random_lines` passes without demonstrating the throttle.
+- The correlation index rotates its middle term by six bits so that list
+  nodes 128 KiB apart spread over the table. The same fold maps a column
+  walked at a 4 KiB pitch onto 64 entries (`rev_page_stride`, listed as
+  failing). A mixing hash would serve both.
+- The list-walk target is not shown to be met. The 2,048-node second pass
+  reached 5.1% coverage with the correlation index before its rotation,
+  because the plain fold laid the 2,048 nodes onto 128 entries. The rotated
+  index spreads them over 2,048 entries, and no run of `perf_list_walk` on it
+  had finished when this version was written (listed as failing).
+- Four new tests fail on their own stimulus after the confirmed-pattern rule
+  and the rotated correlation index: `evicted_entry` and `range_spatial` learn
+  each spatial footprint once, `corr_static_adaptive` was tuned for the
+  earlier index and `range_levels` expects every engine to reach level 4 with
+  thresholds of 0, which an engine below the minimum sample count does not.
+  The reference model agrees with the design in all four.
+- The spatial pattern table keeps every generation only while allocations
+  come at most one every two cycles, because writes drain only in cycles
+  without a read. A burst of one allocation a cycle drops all but the last
+  four writes (counted in pattern write drops).
+- One PC touching two new lines every cycle cannot have every line
+  prefetched, because the block issues one prefetch a cycle. The densest sweep
+  that `dr2_two_lanes` covers without a burst drop is a pair of lines every 6
+  cycles.
+- With 4 KiB pages on scattered frames the stride engine restarts its
+  run-ahead in every page, so struct strides of 96 and 160 bytes are mostly
+  late (timeliness 51% and 17%). No target applies to these runs.
+- Mutant M33 is waived (equivalent by reading, a reset value of a read
+  strobe whose data register is always loaded again before use).
+- The formal proofs run at sizes of 2 (filter, pending queue, in-flight
+  table, recent-issue filter, burst FIFO). The engines' own region
+  arithmetic is left to simulation.
+- No named reduced-size configuration exists yet, so `make pnr` (the layout,
+  which must run at reduced sizes past 40,000 cells) has not been run.
+- CI takes over an hour here: lint, elab and formal take a few minutes, the
+  tests about 15, the mutants about 30 and coverage about 25. The
+  requirements aim at half an hour.
