@@ -105,8 +105,8 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | First stride prefetch after the confirming access | 6 cycles | 6 cycles on lane 0, on lane 1, and on lane 1 behind lane 0 | latency6 |
 | List walk, second pass, 2,048 nodes in conflicting L2 sets | 50% | 99.2% (2,031 prefetch hits over 2,048 baseline misses, none late) | perf_list_walk |
 | List walk, second pass, 40,000 nodes (bound 4,096 / nodes = 10.2%) | none | 0.0% | perf_list_walk |
-| hash_probe kernel (before the correlation index was rotated) | none | 3.0% coverage, 58.2% accuracy, 92.4% timely | perf_kernels |
-| gather kernel (before the correlation index was rotated) | none | 12.7% coverage, 97.8% accuracy, 100.0% timely | perf_kernels |
+| hash_probe kernel | none | 3.0% coverage, 58.2% accuracy, 92.4% timely | perf_kernels |
+| gather kernel | none | 12.7% coverage, 97.8% accuracy, 100.0% timely | perf_kernels |
 
 `make coverage` gave 100% of the RTL's lines (517) and branches (595) after
 13 exclusions, each with its reason in `dv/coverage/exclusions.txt`, and hit
