@@ -179,6 +179,6 @@ Each line is a known gap of this version and its reason.
   arithmetic is left to simulation.
 - No named reduced-size configuration exists yet, so `make pnr` (the layout,
   which must run at reduced sizes past 40,000 cells) has not been run.
-- CI takes over an hour here: lint, elab and formal take a few minutes, the
-  tests about 15, the mutants about 30 and coverage about 25. The
+- A clean `.ci/run` took 53 minutes on this 8-core machine (lint 13 s,
+  elab 27 s, formal 29 s, tests 24 minutes, mutants 16, coverage 12). The
   requirements aim at half an hour.
