@@ -85,8 +85,7 @@ module apf_corr
   // FUNCTIONS
   function automatic key_t key_of(input logic [LineW-1:0] line);
     logic [11:0] hash;
-    // Rotated middle term, so lines a power of two apart do not pile onto a few entries
-    hash = line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+    hash = corr_hash(line);
     return '{index: hash[IndexW-1:0], tag: line[TagLow+CorrTagW-1:TagLow]};
   endfunction
 

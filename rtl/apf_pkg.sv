@@ -293,6 +293,11 @@ package apf_pkg;
     return line[11:0] ^ line[23:12] ^ line[35:24] ^ {2'b00, line[45:36]};
   endfunction
 
+  // Correlation index: the middle term is rotated, so lines a power of two apart spread out
+  function automatic logic [11:0] corr_hash(input logic [LineW-1:0] line);
+    return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+  endfunction
+
   function automatic logic [LineW-1:0] line_of(input logic [PaW-1:0] addr);
     return addr[PaW-1:LineOffW];
   endfunction
