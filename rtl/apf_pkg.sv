@@ -84,7 +84,7 @@ package apf_pkg;
     int unsigned CorrHistory;
   } cfg_t;
 
-  localparam cfg_t DefaultCfg = '{
+  localparam cfg_t FullCfg = '{
       FilterEntries: 32,
       IntakeDepth: 8,
       BurstDepth: 4,
@@ -101,6 +101,32 @@ package apf_pkg;
       CorrEntries: 4096,
       CorrHistory: 64
   };
+
+  // Reduced sizes for layout and a short smoke run
+  localparam cfg_t SmallCfg = '{
+      FilterEntries: 8,
+      IntakeDepth: 4,
+      BurstDepth: 2,
+      StrideSets: 4,
+      StrideWays: 2,
+      PendingEntries: 4,
+      RecentEntries: 8,
+      InflightEntries: 8,
+      PollutionBits: 256,
+      StreamTrackers: 4,
+      SpatialRegions: 8,
+      PatternEntries: 64,
+      PatternBuffer: 2,
+      CorrEntries: 64,
+      CorrHistory: 8
+  };
+
+  // A build defines APF_SMALL to take the reduced sizes everywhere
+`ifdef APF_SMALL
+  localparam cfg_t DefaultCfg = SmallCfg;
+`else
+  localparam cfg_t DefaultCfg = FullCfg;
+`endif
 
   // ENUMS
   typedef enum logic [1:0] {
