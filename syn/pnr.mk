@@ -1,0 +1,35 @@
+export PLATFORM = asap7
+export DESIGN_NAME = apf_top
+export DESIGN_NICKNAME = apf_small
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# SOURCES
+# The reduced build leaves out APF_ASAP7, so every table is the RAM wrapper's
+# behavioral model and is built from flops.
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v -e '^\s*$$' -e '^\s*//' $(REPO_DIR)/rtl/apf.f))
+export SDC_FILE = $(SYN_DIR)/pnr.sdc
+export VERILOG_DEFINES = -DAPF_SMALL
+
+# SYNTHESIS
+# The reduced successor table (64 entries of 106 bits) is the largest array
+# and stays in flops, so the flow's inferred-memory limit is raised to hold it.
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# LAYOUT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
