@@ -74,3 +74,39 @@ SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl RUN_LOG_NAME_STEM=1_3_timing_wc
+
+# PLACE AND ROUTE (reduced build)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=4
+PNR_RUN := asap7/apf_small/base
+
+.PHONY: pnr gate gate-rtl
+pnr:
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_summary
+	python3 syn/pnr_summary.py --reports $(BUILD)/pnr/reports/$(PNR_RUN) --logs $(BUILD)/pnr/logs/$(PNR_RUN)
+
+# GATE-LEVEL CHECK
+# GATE_STAGE=final runs the routed netlist instead of the synthesized one.
+GATE_STAGE ?= synth
+GATE_NETLIST = $(BUILD)/pnr/results/$(PNR_RUN)/$(if $(filter final,$(GATE_STAGE)),6_final.v,1_2_yosys.v)
+ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -n "$(ASAP7_MODELS)" || { echo "gate: no ASAP7 cell models"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	iverilog -g2012 -o $(BUILD)/gate/$(GATE_STAGE).vvp -s apf_gate_tb dv/gate/apf_gate_tb.sv \
+	  $(GATE_NETLIST) $(ASAP7_MODELS)
+	vvp -n $(BUILD)/gate/$(GATE_STAGE).vvp | tee $(BUILD)/gate/$(GATE_STAGE).log
+	@grep -qx PASS $(BUILD)/gate/$(GATE_STAGE).log
+
+# Icarus does not parse the RTL, so the same testbench runs on it under Verilator.
+gate-rtl:
+	@mkdir -p $(BUILD)/gate
+	rm -rf $(BUILD)/gate/rtl
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -DAPF_SMALL -j $(JOBS) \
+	  -f rtl/apf.f dv/gate/apf_gate_tb.sv --top-module apf_gate_tb \
+	  -Mdir $(BUILD)/gate/rtl -o sim > $(BUILD)/gate/rtl.build.log
+	$(BUILD)/gate/rtl/sim +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/gate/rtl.log
+	@grep -qx PASS $(BUILD)/gate/rtl.log
