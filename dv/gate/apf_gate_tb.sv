@@ -107,7 +107,8 @@ module apf_gate_tb;
                  cycle, issue_valid, pready, pslverr);
         errors = errors + 1;
       end
-      if (in_reset && (pready !== 1'b0 || issue_valid !== 1'b0)) fail("pready or issue valid high in reset");
+      if (in_reset && (pready !== 1'b0 || issue_valid !== 1'b0))
+        fail("pready or issue valid high in reset");
       if (!in_reset && pready !== 1'b1) fail("pready low outside reset");
     end
   end
@@ -140,8 +141,8 @@ module apf_gate_tb;
         if (issue[4] !== 1'b0) fail("prefetch does not fill the L2");
         if (issue[3:2] !== EngStride) fail("prefetch not from the stride engine");
         if (issue[1:0] !== expected_conf) begin
-          $display("ERROR cycle %0d: line %h confidence %0d, expected %0d", cycle, line, issue[1:0],
-                   expected_conf);
+          $display("ERROR cycle %0d: line %h confidence %0d, expected %0d", cycle, line,
+                   issue[1:0], expected_conf);
           errors = errors + 1;
         end
       end
@@ -168,7 +169,7 @@ module apf_gate_tb;
       @(negedge clk);
       penable <= 1'b1;
       @(posedge clk);
-      data = prdata;
+      data  = prdata;
       error = pslverr;
       if (pready !== 1'b1) fail("read not completed in its access phase");
       @(negedge clk);
