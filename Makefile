@@ -13,9 +13,12 @@ MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 ci: lint elab formal test mutants coverage
 
 # LINT AND ELABORATION
+# Both the full and the reduced build are checked.
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/apf.f --top-module apf_top
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/apf.f --top-module apf_top -DAPF_SMALL
 	slang -q -Werror -f rtl/apf.f --top apf_top
+	slang -q -Werror -f rtl/apf.f --top apf_top -DAPF_SMALL
 
 MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeram_256x128.lib)
 

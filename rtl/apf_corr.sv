@@ -84,9 +84,7 @@ module apf_corr
 
   // FUNCTIONS
   function automatic key_t key_of(input logic [LineW-1:0] line);
-    logic [11:0] hash;
-    hash = corr_hash(line);
-    return '{index: hash[IndexW-1:0], tag: line[TagLow+CorrTagW-1:TagLow]};
+    return '{index: IndexW'(corr_hash(line)), tag: line[TagLow+CorrTagW-1:TagLow]};
   endfunction
 
   function automatic entry_t trained(input entry_t stored, input logic [CorrTagW-1:0] tag,

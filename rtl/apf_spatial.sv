@@ -43,7 +43,9 @@ module apf_spatial
   localparam int unsigned IndexW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned BufferDepth = Cfg.PatternBuffer;
   localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
-  localparam int unsigned HashKeptW = 6 + PatternTagW;  // index and tag bits of the PC hash
+  localparam int unsigned IndexHashW = IndexW - RegionOffW;  // PC hash bits of the index
+  localparam int unsigned TagLow = 6;  // the tag is h[10:6] at every size
+  localparam int unsigned HashKeptW = PatternTagW + IndexHashW;  // tag, then index bits
   localparam int unsigned WordW = 2 + PatternTagW + RegionLines;
   localparam int unsigned SlotW = $clog2(Regions);
   localparam int unsigned Reach = RegionLines - 1;  // largest distance inside a region
@@ -120,11 +122,9 @@ module apf_spatial
     return result;
   endfunction
 
-  function automatic logic [IndexW-1:0] index_of(input logic [5:0] hash,
+  function automatic logic [IndexW-1:0] index_of(input logic [IndexHashW-1:0] hash,
                                                  input logic [RegionOffW-1:0] offset);
-    logic [6+RegionOffW-1:0] full_index;
-    full_index = {hash, offset};
-    return full_index[IndexW-1:0];
+    return {hash, offset};
   endfunction
 
   // Pattern bits in replay order, bit 2k-2 for offset t+k and bit 2k-1 for t-k, up to the
@@ -203,7 +203,7 @@ module apf_spatial
       large_page = intake_i[1].large_page;
       offset = intake_i[1].addr[LineOffW+:RegionOffW];
     end
-    hash = HashKeptW'(pc_hash(pc));
+    hash = {PatternTagW'(pc_hash(pc) >> TagLow), IndexHashW'(pc_hash(pc))};
     adaptive = settings_i.engine[EngSpatial].adaptive;
     level = level_i[gen][EngSpatial];
     row = row_of(settings_i.engine[EngSpatial], level);
@@ -214,7 +214,7 @@ module apf_spatial
     pair_s0.second = intake_i[1].addr[LineOffW+:RegionOffW];
     pair_s0.hash = hash;
     pair_s0.lookup.line = {intake_i[0].addr[PaW-1:LineOffW+RegionOffW], offset};
-    pair_s0.lookup.tag = hash[HashKeptW-1:6];
+    pair_s0.lookup.tag = hash[HashKeptW-1:IndexHashW];
     pair_s0.lookup.region_2m = settings_i.region_2m && large_page;
     pair_s0.lookup.distance = row.distance;
     pair_s0.lookup.limit = LimitW'({row.degree, 2'b00});
@@ -393,9 +393,9 @@ module apf_spatial
         pattern = pattern | footprint_q[r];
       end
     end
-    replaced.index = index_of(picked.hash[5:0], picked.offset);
+    replaced.index = index_of(picked.hash[IndexHashW-1:0], picked.offset);
     replaced.confirmed = |(oldest & shared);
-    replaced.tag = picked.hash[HashKeptW-1:6];
+    replaced.tag = picked.hash[HashKeptW-1:IndexHashW];
     replaced.pattern = pattern;
   end
 
@@ -416,8 +416,8 @@ module apf_spatial
   always_ff @(posedge clk_i) begin : p_stage2_data
     if (alloc) begin
       lookup_s3_q <= pair_s2_q.lookup;
-      index_s3_q  <= index_of(pair_s2_q.hash[5:0], pair_s2_q.lookup.line[RegionOffW-1:0]);
-      slot_s3_q   <= encode(full ? oldest : free);
+      index_s3_q <= index_of(pair_s2_q.hash[IndexHashW-1:0], pair_s2_q.lookup.line[RegionOffW-1:0]);
+      slot_s3_q <= encode(full ? oldest : free);
     end
   end
 
@@ -690,8 +690,8 @@ module apf_spatial
 `ifndef SYNTHESIS
   initial begin
     a_geometry :
-    assert ((Regions >= 4) && (Entries >= 2) && (Entries <= 2048) && ((Entries & (Entries - 1)) == 0)
-            && (BufferDepth >= 1));
+    assert ((Regions >= 4) && (IndexW > RegionOffW) && (IndexHashW <= TagLow)
+            && ((Entries & (Entries - 1)) == 0) && (BufferDepth >= 1));
   end
 
   a_pop_order :
