@@ -22,9 +22,13 @@ lint:
 
 MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeram_256x128.lib)
 
+ELAB = yosys -q -l $(BUILD)/elab_$(1).log -p "read_liberty -lib $(MACRO_LIBS); \
+  script syn/elab.ys $(1); script syn/elab.ys checks; script syn/elab.ys $(1)_macros"
+
 elab:
 	@mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab.log -p "read_liberty -lib $(MACRO_LIBS); script syn/elab.ys"
+	$(call ELAB,full)
+	$(call ELAB,small)
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.

@@ -18,12 +18,16 @@ module apf_ram_1p #(
   localparam int unsigned TileDepth = 256;
   localparam int unsigned TileWidth = 128;
 
-  if (Depth * Width <= FlopBits) begin : g_flops
-    logic [Width-1:0] storage_q[Depth];
+  // Neither macro is shallower than 256 words, so a shallower table is built in flops whatever its
+  // width. The flops are written as registers, which keeps them out of the flow's memory inference.
+  if (Depth * Width <= FlopBits || Depth < TileDepth) begin : g_flops
+    logic [Depth-1:0][Width-1:0] storage_q;
 
     always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
-        storage_q[addr_i] <= wdata_i;
+      for (int i = 0; i < Depth; i++) begin
+        if (req_i && we_i && addr_i == AddrW'(i)) begin
+          storage_q[i] <= wdata_i;
+        end
       end
       if (req_i && !we_i) begin
         rdata_o <= storage_q[addr_i];
