@@ -41,6 +41,7 @@ module apf_corr
   localparam int unsigned History = Cfg.CorrHistory;
   localparam int unsigned SlotW = $clog2(History);
   localparam int unsigned FillW = $clog2(History + 1);
+  localparam int unsigned FillCompareW = (FillW > DistW) ? FillW : DistW;
   localparam int unsigned SampleW = (1 << SampleShiftW) - 1;
   localparam int unsigned TagLow = 12;
 
@@ -168,7 +169,8 @@ module apf_corr
     work_s0.access.sampled = engine.adaptive && (level == '0);
     work_s0.access.level0_shift = settings_i.level0_shift;
     slot = newest_q - SlotW'(row.distance - 1'b1);
-    work_s0.train = {1'b0, filled_q} >= (FillW + 1)'(row.distance);
+    // A distance longer than the history never trains, so the compare keeps every distance bit.
+    work_s0.train = FillCompareW'(filled_q) >= FillCompareW'(row.distance);
     work_s0.past = history_q[slot];
     work_s0.same = work_s0.past.index == work_s0.access.key.index;
   end
