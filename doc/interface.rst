@@ -695,6 +695,100 @@ and change together with ``LEVELS``, which then holds the levels that these
 counts produced. They read zero until the first epoch ends, and only reset
 clears them.
 
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+The block can also be built with smaller tables, for a layout run of the whole
+block and a short smoke run of the testbench. A build that defines
+``APF_SMALL`` takes the reduced sizes in every unit. The targets of this
+specification, the 575 MHz clock and every measured figure among them, are
+stated for the full configuration, and a reduced build is not measured against
+them.
+
+The ports, the register map and every register's reset value and range are the
+same in both builds, and ``HWCFG`` does not tell them apart. Wherever the
+sections above give one of the sizes below, a reduced build uses the value in
+the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Full
+     - Reduced
+   * - Recent-line filter
+     - 32
+     - 8
+   * - Intake FIFO of each engine
+     - 8
+     - 4
+   * - Burst FIFO of each engine
+     - 4
+     - 2
+   * - Stride table
+     - 32 sets of 8 ways
+     - 4 sets of 2 ways
+   * - Stream trackers
+     - 32
+     - 4
+   * - Active generation table
+     - 64
+     - 8
+   * - Pattern history table
+     - 2,048
+     - 64
+   * - Pattern write buffer
+     - 4
+     - 2
+   * - Successor table
+     - 4,096
+     - 64
+   * - Correlation history
+     - 64
+     - 8
+   * - Pending queue
+     - 16
+     - 4
+   * - Recent-issue filter
+     - 64
+     - 8
+   * - In-flight table
+     - 48
+     - 8
+   * - Pollution filter
+     - 4,096 bits
+     - 256 bits
+
+A smaller table is indexed by the low bits of the same hash, and no tag
+changes:
+
+* Stride table: ``set = h[1:0]`` and ``tag = h[15:2]``. The pseudo-LRU of a
+  set is the single bit ``b[1]``. The victim is way ``b[1]``, and touching way
+  ``w`` sets ``b[1]`` to ``1 - w``, as the tree rule gives for one level.
+* Pattern history table: ``index = {h[0], t}``, the low 6 bits of the full
+  index, with ``tag = h[10:6]``.
+* Successor table: bits 5:0 of ``index(L)``, with ``tag(L) = L[23:12]``.
+* Pollution filter: bits 7:0 of the 12-bit line hash.
+
+Both table sweeps take 64 cycles. A pattern write buffer that holds 3 writes
+after an insert drops its oldest, so a burst of allocations at one a cycle
+keeps the last two of its writes.
+
+The in-flight table bounds the outstanding count as well as the cap does.
+``ISSUE`` still takes a cap of 1 to 48, with 48 at reset, and a request is
+loaded into the output register only while the count is below both the cap and
+8. ``STATUS`` bits 5:0 therefore never read above 8. Where this specification
+assumes that the cap is never reached, as for the sequence of issued requests
+that the reference model predicts, a reduced build also needs the count to stay
+below 8.
+
+The correlation history holds the last 8 lines, so an access at a distance
+``D`` above 8 never finds ``D`` lines in it and trains nothing. Such an access
+still predicts, enters the history and leaves its intake FIFO by the rule for
+a larger distance. Note that the static row and the level-2 row have distance
+16 at reset, so the correlation engine of a reduced build learns nothing at
+the reset settings. A test of that engine programs a distance of 8 or less.
+
 Registers
 ---------
 
