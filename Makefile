@@ -25,7 +25,7 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test unit sim-build
+test: model-test unit sim-build smoke-small
 	$(RUN_TESTS)
 
 model-test:

@@ -11,7 +11,8 @@ SIM_RTL := $(if $(wildcard rtl/apf.f),-f rtl/apf.f,rtl/apf_pkg.sv \
   $(filter-out rtl/apf_pkg.sv rtl/apf_top.sv,$(wildcard rtl/apf_*.sv)) rtl/apf_top.sv)
 SIM_TB := dv/tb/apf_tb_pkg.sv dv/tb/apf_l2_model.sv dv/tb/apf_core_model.sv dv/tb/apf_tb_top.sv \
   $(shell cat dv/formal/props.f)
-SIM_C := $(wildcard dv/model/apf_model*.c) dv/tb/trace_reader.c dv/tb/apf_regs_check.c
+SIM_C := $(wildcard dv/model/apf_model*.c) dv/tb/trace_reader.c dv/tb/apf_regs_check.c \
+  dv/tb/apf_model_sizes.c
 SIM_DEPS := $(wildcard rtl/apf.f rtl/*.sv dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh dv/model/*.[ch] \
   dv/model/*.svh sw/*.h dv/formal/*.sv dv/formal/props.f) $(SIM_C) Makefile dv/sim.mk
 
@@ -27,7 +28,7 @@ $(SIM_BIN): $(SIM_DEPS) $(SIM_EXTRA_DEPS)
 	@mkdir -p $(SIM_DIR)/c
 	rm -rf $(SIM_DIR)/c/*.o $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/obj
 	for source in $(SIM_C); do \
-	  gcc -std=c11 -O2 -Wall -Isw -Idv/model -c $$source \
+	  gcc -std=c11 -O2 -Wall -Isw -Idv/model $(SIM_CFLAGS) -c $$source \
 	    -o $(SIM_DIR)/c/$$(basename $$source .c).o || exit 1; \
 	done
 	ar rcs $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/c/*.o
@@ -52,6 +53,24 @@ RUN_TESTS = python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list dv/tests/list.txt
 
 sim-run: $(SIM_BIN)
 	$(RUN_TESTS)
+
+# REDUCED CONFIGURATION
+# APF_SMALL selects SmallCfg for the design and the testbench and the reduced sizes of the
+# reference model's header, and a short list of top-level tests runs on that build.
+SMALL_DIR := $(BUILD)/sim_small
+SMALL_LIST := dv/tests/list_small.txt
+SMALL_KNOWN := dv/tests/known_failing_small.txt
+
+.PHONY: sim-small-build smoke-small
+
+sim-small-build:
+	$(MAKE) --no-print-directory sim-build SIM_DIR=$(SMALL_DIR) SIM_EXTRA=+define+APF_SMALL \
+	  SIM_CFLAGS=-DAPF_SMALL
+
+smoke-small: sim-small-build
+	test -f $(SMALL_LIST) && test -f $(SMALL_KNOWN)
+	python3 dv/tb/run_tests.py --sim $(SMALL_DIR)/obj/Vapf_tb_top --list $(SMALL_LIST) \
+	  --known $(SMALL_KNOWN) --logs $(SMALL_DIR)/logs --jobs $(SIM_JOBS)
 
 # COVERAGE
 # The design is measured with line coverage, which counts both arms of every if and case, and the

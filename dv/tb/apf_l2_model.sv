@@ -473,8 +473,9 @@ package apf_l2_pkg;
       endcase
       ready_next = stale_pending == 0 && queue.size() < queue_depth && !stall_low &&
                    !force_ready_low;
-      if (held_total - stale_pending > MaxInflight)
-        fail($sformatf("%0d prefetches held, more than %0d", held_total - stale_pending, MaxInflight));
+      if (held_total - stale_pending > DefaultCfg.InflightEntries)
+        fail($sformatf("%0d prefetches held, more than %0d", held_total - stale_pending,
+                       DefaultCfg.InflightEntries));
     endfunction
 
     // Tags of core loads whose data arrives now.

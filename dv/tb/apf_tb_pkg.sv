@@ -169,6 +169,45 @@ package apf_tb_pkg;
     return "";
   endfunction
 
+  // MODEL SIZE CHECK
+  import "DPI-C" function int unsigned apf_tb_model_size(input int index);
+  import "DPI-C" function string apf_tb_model_size_field(input int index);
+  import "DPI-C" function string apf_tb_model_size_macro(input int index);
+
+  // The design and the reference model each take their table sizes from their own source, so
+  // a build that selects different configurations for the two fails before the first cycle.
+  function automatic string model_size_check();
+    int unsigned size[string];
+    int index;
+    size["FilterEntries"] = apf_pkg::DefaultCfg.FilterEntries;
+    size["IntakeDepth"] = apf_pkg::DefaultCfg.IntakeDepth;
+    size["BurstDepth"] = apf_pkg::DefaultCfg.BurstDepth;
+    size["StrideSets"] = apf_pkg::DefaultCfg.StrideSets;
+    size["StrideWays"] = apf_pkg::DefaultCfg.StrideWays;
+    size["PendingEntries"] = apf_pkg::DefaultCfg.PendingEntries;
+    size["RecentEntries"] = apf_pkg::DefaultCfg.RecentEntries;
+    size["InflightEntries"] = apf_pkg::DefaultCfg.InflightEntries;
+    size["PollutionBits"] = apf_pkg::DefaultCfg.PollutionBits;
+    size["StreamTrackers"] = apf_pkg::DefaultCfg.StreamTrackers;
+    size["SpatialRegions"] = apf_pkg::DefaultCfg.SpatialRegions;
+    size["PatternEntries"] = apf_pkg::DefaultCfg.PatternEntries;
+    size["PatternBuffer"] = apf_pkg::DefaultCfg.PatternBuffer;
+    size["CorrEntries"] = apf_pkg::DefaultCfg.CorrEntries;
+    size["CorrHistory"] = apf_pkg::DefaultCfg.CorrHistory;
+
+    for (index = 0; apf_tb_model_size_field(index) != ""; index++) begin
+      string field = apf_tb_model_size_field(index);
+      if (!size.exists(field))
+        return $sformatf("model size entry %0d names %s, which the configuration lacks", index,
+                         field);
+      if (apf_tb_model_size(index) != size[field])
+        return $sformatf("model size %s (%s) is %0d, the design is built with %0d", field,
+                         apf_tb_model_size_macro(index), apf_tb_model_size(index), size[field]);
+    end
+    if (index == 0) return "the model reports no table sizes";
+    return "";
+  endfunction
+
   // STIMULUS RANDOMNESS
   // A plain xorshift generator seeded from +seed keeps runs reproducible across simulator versions.
   class apf_rng;

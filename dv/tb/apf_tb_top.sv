@@ -404,7 +404,8 @@ module apf_tb_top;
   task automatic read_status(output logic [31:0] value);
     reg_read(RegStatus, value);
     if (value[5:0] > max_status_inflight) max_status_inflight = value[5:0];
-    if (value[5:0] > MaxInflight) test_fail($sformatf("STATUS shows %0d in flight", value[5:0]));
+    if (value[5:0] > DefaultCfg.InflightEntries)
+      test_fail($sformatf("STATUS shows %0d in flight", value[5:0]));
   endtask
 
   task automatic finish_test();
@@ -457,6 +458,8 @@ module apf_tb_top;
     $display("test %s, seed %0d", test_name, seed);
 
     reason = regs_mirror_check();
+    if (reason != "") test_fail(reason);
+    reason = model_size_check();
     if (reason != "") test_fail(reason);
 
     rng = new(seed);

@@ -1,11 +1,11 @@
 // REGISTERS
 localparam int unsigned EngSweepBit = 8;  // STATUS, table sweep running
 localparam int unsigned EngPatternDropCounter = 'h31C;
-localparam int SpatialSweepCycles = 2048;
-localparam int CorrSweepCycles = 4096;
-localparam int CorrHistoryDepth = 64;
-localparam int RecentIssueDepth = 64;
-localparam int RecentLineDepth = 32;
+localparam int SpatialSweepCycles = DefaultCfg.PatternEntries;  // one entry a cycle
+localparam int CorrSweepCycles = DefaultCfg.CorrEntries;
+localparam int CorrHistoryDepth = DefaultCfg.CorrHistory;
+localparam int RecentIssueDepth = DefaultCfg.RecentEntries;
+localparam int RecentLineDepth = DefaultCfg.FilterEntries;
 
 // PORT MONITOR
 // Sampled at the falling edge, so a record carries the rising edge that ends its cycle.
@@ -211,6 +211,11 @@ function automatic logic [11:0] corr_tag(input logic [LineW-1:0] line);
   return line[23:12];
 endfunction
 
+// A table smaller than 4,096 entries takes the low bits of the index
+function automatic int corr_slot(input logic [LineW-1:0] line);
+  return int'(corr_index(line)) % int'(DefaultCfg.CorrEntries);
+endfunction
+
 function automatic void corr_ref_clear();
   corr_table.delete();
   corr_history.delete();
@@ -220,7 +225,7 @@ endfunction
 function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int distance,
                                        input int degree, output logic [LineW-1:0] cands[$]);
   corr_entry_t entry;
-  int index = int'(corr_index(line));
+  int index = corr_slot(line);
 
   // predict
   cands.delete();
@@ -235,7 +240,7 @@ function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int d
   // train
   if (corr_history.size() >= distance) begin
     logic [LineW-1:0] previous = corr_history[distance-1];
-    int slot = int'(corr_index(previous));
+    int slot = corr_slot(previous);
     if (corr_table.exists(slot) && corr_table[slot].valid &&
         corr_table[slot].tag == corr_tag(previous)) begin
       entry = corr_table[slot];
