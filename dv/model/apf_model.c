@@ -443,8 +443,9 @@ static int recent_line_repeat(uint64_t line) {
 }
 
 static uint32_t pollution_hash(uint64_t line) {
-  return (uint32_t)((line & 0xFFF) ^ ((line >> 12) & 0xFFF) ^ ((line >> 24) & 0xFFF) ^
-                    ((line >> 36) & 0x3FF));
+  uint32_t hash = (uint32_t)((line & 0xFFF) ^ ((line >> 12) & 0xFFF) ^ ((line >> 24) & 0xFFF) ^
+                             ((line >> 36) & 0x3FF));
+  return hash & (POLLUTION_BITS - 1);
 }
 
 static int pollution_test(uint64_t line) {
@@ -486,12 +487,12 @@ static void epoch_access(int miss, int pollution_hit) {
 // STRIDE ENGINE
 static int plru_victim(int set) {
   int n = 1;
-  for (int i = 0; i < 3; i++) n = 2 * n + ((m.plru[set] >> n) & 1);
-  return n - 8;
+  for (int i = 0; i < STRIDE_WAY_BITS; i++) n = 2 * n + ((m.plru[set] >> n) & 1);
+  return n - STRIDE_WAYS;
 }
 
 static void plru_touch(int set, int way) {
-  for (int n = way + 8; n > 1; n /= 2) {
+  for (int n = way + STRIDE_WAYS; n > 1; n /= 2) {
     int parent = n / 2;
     if (n % 2 == 0) m.plru[set] |= (uint8_t)(1u << parent);
     else m.plru[set] &= (uint8_t)~(1u << parent);
@@ -558,7 +559,7 @@ static void stride_trigger(stride_entry_t *entry, uint64_t addr, int region_shif
 // threshold with a stride shorter than its region
 static int stride_access(uint32_t hash, uint64_t addr, int large_page) {
   int set = (int)(hash & (STRIDE_SETS - 1));
-  uint32_t tag = hash >> 5;
+  uint32_t tag = hash >> (STRIDE_TAG_FROM_SET_BITS ? STRIDE_SET_BITS : 5);
   stride_entry_t *ways = m.table[set];
   uint32_t a24 = (uint32_t)addr & ADDR24_MASK;
 

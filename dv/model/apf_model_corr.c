@@ -10,7 +10,8 @@
 // pollution filter's plain fold
 uint32_t corr_index(uint64_t line) {
   uint32_t middle = (uint32_t)(((line >> 12) & 0x3F) << 6 | ((line >> 18) & 0x3F));
-  return (uint32_t)((line & 0xFFF) ^ middle ^ ((line >> 24) & 0xFFF) ^ ((line >> 36) & 0x3FF));
+  uint32_t hash = (uint32_t)((line & 0xFFF) ^ middle ^ ((line >> 24) & 0xFFF) ^ ((line >> 36) & 0x3FF));
+  return hash & (CORR_ENTRIES - 1);
 }
 
 uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF); }

@@ -528,9 +528,10 @@ int apf_model_issue(uint64_t line, int fill, int source, int conf) {
 
   // Checks in every mode
   if (inflight_find(line, m.cycle + 1) >= 0) model_fail("line 0x%llx is in flight", hex(line));
-  if (history_depth(line) != 0) model_fail("line 0x%llx is among the last 64 issued lines", hex(line));
-  if ((uint32_t)m.inflight_count >= m.cap_peak)
-    model_fail("line 0x%llx issued with %d in flight, cap %u", hex(line), m.inflight_count, m.cap_peak);
+  if (history_depth(line) != 0) model_fail("line 0x%llx is among the last %d issued lines", hex(line), RECENT_ISSUES);
+  uint32_t limit = m.cap_peak < INFLIGHT_ENTRIES ? m.cap_peak : INFLIGHT_ENTRIES;
+  if ((uint32_t)m.inflight_count >= limit)
+    model_fail("line 0x%llx issued with %d in flight, limit %u", hex(line), m.inflight_count, limit);
   uint64_t load_low;
   int survivor = candidate_issue(line, fill, source, conf, &load_low);
   if (m.exact) prediction_issue(line, fill, source, conf);

@@ -17,7 +17,9 @@ typedef struct {
   pattern_write_t write;
 } allocation_t;
 
-static uint32_t pattern_index(uint32_t hash, int offset) { return ((hash & 0x3Fu) << REGION_SHIFT) | (uint32_t)offset; }
+static uint32_t pattern_index(uint32_t hash, int offset) {
+  return (((hash & 0x3Fu) << REGION_SHIFT) | (uint32_t)offset) & (PATTERN_ENTRIES - 1);
+}
 
 static uint32_t pattern_tag(uint32_t hash) { return (hash >> 6) & 0x1Fu; }
 

@@ -12,32 +12,86 @@
   (ENGINE_PRESENT(0u) + ENGINE_PRESENT(1u) + ENGINE_PRESENT(2u) + ENGINE_PRESENT(3u))
 #define MODEL_CTRL_RESET APF_CTRL_RESET
 
-// SIZES
+// TABLE SIZES
+// Each follows one field of the design's configuration and can be set on the
+// compiler line. APF_SMALL takes the reduced set from its own header.
+#ifdef APF_SMALL
+#include "apf_model_small.h"
+#endif
+#ifndef RECENT_LINES
+#define RECENT_LINES 32  // FilterEntries
+#endif
+#ifndef INTAKE_DEPTH
+#define INTAKE_DEPTH 8  // IntakeDepth
+#endif
+#ifndef STRIDE_SETS
+#define STRIDE_SETS 32  // StrideSets
+#endif
+#ifndef STRIDE_WAYS
+#define STRIDE_WAYS 8  // StrideWays
+#endif
+#ifndef RECENT_ISSUES
+#define RECENT_ISSUES 64  // RecentEntries
+#endif
+#ifndef INFLIGHT_ENTRIES
+#define INFLIGHT_ENTRIES 48  // InflightEntries
+#endif
+#ifndef POLLUTION_BITS
+#define POLLUTION_BITS 4096  // PollutionBits
+#endif
+#ifndef STREAM_TRACKERS
+#define STREAM_TRACKERS 32  // StreamTrackers
+#endif
+#ifndef SPATIAL_ENTRIES
+#define SPATIAL_ENTRIES 64  // SpatialRegions
+#endif
+#ifndef PATTERN_ENTRIES
+#define PATTERN_ENTRIES 2048  // PatternEntries
+#endif
+#ifndef PATTERN_BUFFER
+#define PATTERN_BUFFER 4  // PatternBuffer
+#endif
+#ifndef CORR_ENTRIES
+#define CORR_ENTRIES 4096  // CorrEntries
+#endif
+#ifndef CORR_HISTORY
+#define CORR_HISTORY 64  // CorrHistory
+#endif
+
+// Index widths of the tables above, which must be powers of two
+#define LOG2_OF(n)                                                             \
+  ((n) >= 4096 ? 12 : (n) >= 2048 ? 11 : (n) >= 1024 ? 10 : (n) >= 512 ? 9 :   \
+   (n) >= 256 ? 8 : (n) >= 128 ? 7 : (n) >= 64 ? 6 : (n) >= 32 ? 5 :           \
+   (n) >= 16 ? 4 : (n) >= 8 ? 3 : (n) >= 4 ? 2 : (n) >= 2 ? 1 : 0)
+#define STRIDE_SET_BITS LOG2_OF(STRIDE_SETS)
+#define STRIDE_WAY_BITS LOG2_OF(STRIDE_WAYS)
+#define POLLUTION_WORDS (POLLUTION_BITS / 64)
+#define SPATIAL_SWEEP_CYCLES PATTERN_ENTRIES  // one entry a cycle
+#define CORR_SWEEP_CYCLES CORR_ENTRIES
+
+_Static_assert((1 << STRIDE_SET_BITS) == STRIDE_SETS && STRIDE_SETS <= 32, "stride sets");
+_Static_assert((1 << STRIDE_WAY_BITS) == STRIDE_WAYS && STRIDE_WAYS >= 2 && STRIDE_WAYS <= 8, "stride ways");
+_Static_assert(POLLUTION_BITS >= 64 && (POLLUTION_BITS & (POLLUTION_BITS - 1)) == 0 && POLLUTION_BITS <= 4096,
+               "pollution bits");
+_Static_assert((PATTERN_ENTRIES & (PATTERN_ENTRIES - 1)) == 0 && PATTERN_ENTRIES >= 32 && PATTERN_ENTRIES <= 2048,
+               "pattern entries");
+_Static_assert((CORR_ENTRIES & (CORR_ENTRIES - 1)) == 0 && CORR_ENTRIES <= 4096, "correlation entries");
+_Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 48, "above the port widths");
+
+// FIXED SIZES
 #define LINE_MASK ((1ull << 46) - 1)
 #define ADDR24_MASK 0xFFFFFFu
-#define RECENT_LINES 32
-#define STRIDE_SETS 32
-#define STRIDE_WAYS 8
-#define RECENT_ISSUES 64
-#define POLLUTION_WORDS 64
 #define EPOCH_COUNT_MAX 0xFFFFFFu
 #define TICK_CYCLES 16
 #define GENERATION_ACCESS 16
 #define MAX_BURST 8
 #define LINE_BUCKETS 65536
 #define FREED_RING 16
-#define STREAM_TRACKERS 32
-#define INTAKE_DEPTH 8
 #define INTAKE_SLOTS 16
 #define INTAKE_PUSH_CYCLES 3  // pushed at the end of p + 3
 #define CONF_MAX 3
-#define SPATIAL_ENTRIES 64
 #define REGION_LINES 32
-#define PATTERN_ENTRIES 2048
-#define PATTERN_BUFFER 4
 #define SPATIAL_CONF 2
-#define CORR_ENTRIES 4096
-#define CORR_HISTORY 64
 #define CORR_CONF 1
 #define SPATIAL_APPLY_CYCLES 2  // applied in c + 2
 #define SPATIAL_SAMPLE_CYCLES 5 // level-0 counter moves in c + 5
@@ -47,8 +101,6 @@
 #define CORR_DUE_NEAR_CYCLES 3  // candidates due at the end of c + 3 at distance 1
 #define CORR_DUE_FAR_CYCLES 4   // and of c + 4 at larger distances
 #define CORR_DUE_SLOTS 8
-#define SPATIAL_SWEEP_CYCLES 2048
-#define CORR_SWEEP_CYCLES 4096
 #define COUNTER_LAG_CYCLES 4   // an event reaches its counter within this many cycles
 #define EPOCH_READ_CYCLES 8    // LEVELS and epoch reads this soon after a boundary may be old
 #define DISABLE_PIPE_CYCLES 8  // candidates of accesses this soon before a disable may be lost
@@ -87,6 +139,14 @@
 // Correlation engine readings
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
 #define CORR_LOST_MOVES_SAMPLE 1    // candidates lost to a disable still move the level-0 counter
+
+// Reduced configuration readings
+// A smaller table takes the low bits of the full-size index (pollution filter,
+// pattern history and successor table), and each sweep takes one cycle per
+// entry of its table. The outstanding count is bounded by the smaller of the
+// cap and the in-flight entries. A correlation history shorter than the
+// distance never holds D lines, so such an access predicts but does not train.
+#define STRIDE_TAG_FROM_SET_BITS 1  // 0 keeps the tag at h[15:5] with fewer sets
 
 // Table sweep reading
 #define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
