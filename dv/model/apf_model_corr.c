@@ -6,13 +6,23 @@
 #define SLOTS_FAR 3   // read entry(M), read entry(P), write entry(P)
 #define SLOTS_SKIPPED 1
 
-// Bits 17:12 land on index bits 11:6 and bits 23:18 on 5:0, unlike the
-// pollution filter's plain fold
-uint32_t corr_index(uint64_t line) {
-  uint32_t middle = (uint32_t)(((line >> 12) & 0x3F) << 6 | ((line >> 18) & 0x3F));
-  uint32_t hash = (uint32_t)((line & 0xFFF) ^ middle ^ ((line >> 24) & 0xFFF) ^ ((line >> 36) & 0x3FF));
-  return hash & (CORR_ENTRIES - 1);
+#define CORR_HASH_BITS 12
+#define CORR_POLY_LOW 0x053u  // x^6 + x^4 + x + 1
+
+// Remainder of the line modulo x^12 + x^6 + x^4 + x + 1 over GF(2). The
+// running power x^b mod P is stepped by a shift, and bit 12 folds back.
+uint32_t corr_hash(uint64_t line) {
+  uint32_t power = 1;
+  uint32_t hash = 0;
+  for (int b = 0; b < 46; b++) {
+    if ((line >> b) & 1u) hash ^= power;
+    power <<= 1;
+    if (power >> CORR_HASH_BITS) power = (power & ((1u << CORR_HASH_BITS) - 1)) ^ CORR_POLY_LOW;
+  }
+  return hash;
 }
+
+uint32_t corr_index(uint64_t line) { return corr_hash(line) & (CORR_ENTRIES - 1); }
 
 uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF); }
 

@@ -517,6 +517,7 @@ void spatial_cycle(void);
 void spatial_clear(void);
 void corr_pop(void);
 void corr_clear(void);
+uint32_t corr_hash(uint64_t line);
 uint32_t corr_index(uint64_t line);
 uint32_t corr_tag(uint64_t line);
 

@@ -1481,6 +1481,10 @@ static void corr_forget(void) {
   for (int i = 0; i < 32; i++) touch(PC_Q, next++, 0);
 }
 
+// Another line with the same index, with a different tag when the flipped bit
+// lies in 23:12 and with the same tag when it lies above
+static uint64_t corr_alias(uint64_t line, int bit) { return line ^ (1ull << bit) ^ corr_hash(1ull << bit); }
+
 static void test_corr_distance(void) {
   // Distance 1: A, B, C, then A predicts B
   start_after_sweep(CORR_ONLY, 1);
@@ -1498,7 +1502,7 @@ static void test_corr_distance(void) {
   // At distance 2, B, N, C, D with N an alias of B (same index and tag)
   // give B's entry succ0 D and succ1 C without any prediction on the way
   for (int degree = 1; degree <= 2; degree++) {
-    uint64_t n = 0x1500000;
+    uint64_t n = corr_alias(b, 24);
     uint64_t d = CORR_BASE + 3;
     expect(corr_index(n) == corr_index(b) && corr_tag(n) == corr_tag(b), "corr: N aliases B");
     start_after_sweep(CORR_ONLY, 1);
@@ -1539,35 +1543,52 @@ static void test_corr_distance(void) {
   expect(issue_from(CORR_BASE + 0x100, 3, 1) == 0, "corr: L1 predicts L0");
 }
 
-// Bit 12 folds onto index bit 6, and nodes 128 KiB apart spread over index
-// bits 11 and 6 to 9 instead of piling onto bits 3:0
-static void test_corr_hash(void) {
-  uint64_t line = 0x600123;
-  uint64_t partner = line ^ (1ull << 6) ^ (1ull << 12);
-  expect_value(corr_index(partner), corr_index(line), "corr hash: bits 6 and 12 share an index");
-  expect(corr_tag(partner) != corr_tag(line), "corr hash: bits 6 and 12 differ in tag");
-  expect_value(corr_index(line), 0x13B, "corr hash: index of 0x600123");
-  expect_value(corr_tag(line), 0x600, "corr hash: tag is bits 23:12");
-
-  for (int span = 1; span <= 16; span *= 16) {
-    uint32_t seen[4096 / 32] = {0};
-    int distinct = 0;
-    for (uint64_t k = 0; k < 32; k++) {
-      for (uint64_t j = 0; j < (uint64_t)span; j++) {
-        uint32_t index = corr_index(0x500040 + 2048 * k + j);
-        if (!(seen[index / 32] >> (index % 32) & 1)) distinct++;
-        seen[index / 32] |= 1u << (index % 32);
-      }
-    }
-    expect_value((uint64_t)distinct, 32 * (uint64_t)span,
-                 span == 1 ? "corr hash: 32 lines 128 KiB apart get 32 indices"
-                           : "corr hash: 32 nodes of 16 lines, 128 KiB apart, get 512 indices");
+static int corr_distinct(const uint64_t *lines, int count) {
+  static uint32_t seen[4096 / 32];
+  int distinct = 0;
+  for (int i = 0; i < 4096 / 32; i++) seen[i] = 0;
+  for (int i = 0; i < count; i++) {
+    uint32_t index = corr_index(lines[i]);
+    if (!(seen[index / 32] >> (index % 32) & 1)) distinct++;
+    seen[index / 32] |= 1u << (index % 32);
   }
+  return distinct;
+}
+
+// Bit 12 folds back as x^6 + x^4 + x + 1, and any 12 consecutive line bits
+// reach every entry
+static void test_corr_hash(void) {
+  static uint64_t lines[4096];
+  uint64_t line = 0x600123;
+  uint64_t partner = line ^ (1ull << 12) ^ 0x53;
+  expect_value(corr_index(partner), corr_index(line), "corr hash: bit 12 shares an index with bits 6, 4, 1 and 0");
+  expect(corr_tag(partner) != corr_tag(line), "corr hash: bit 12 changes the tag");
+  expect_value(corr_hash(line), 0xD61, "corr hash: remainder of 0x600123");
+  expect_value(corr_hash(1ull << 24), 0x156, "corr hash: remainder of x^24");
+  expect_value(corr_index(line), 0xD61 & (CORR_ENTRIES - 1), "corr hash: index takes the low bits");
+  expect_value(corr_tag(line), 0x600, "corr hash: tag is bits 23:12");
+  expect_value(corr_index(corr_alias(line, 36)), corr_index(line), "corr hash: alias through bit 36");
+  expect_value(corr_tag(corr_alias(line, 36)), corr_tag(line), "corr hash: alias keeps the tag");
+
+  // Twelve line bits, 0 to 5 and 11 to 16, reach every entry
+  for (int k = 0; k < 4096; k++) lines[k] = 0x500000 ^ (uint64_t)(k & 63) ^ ((uint64_t)(k >> 6) << 11);
+  expect_value((uint64_t)corr_distinct(lines, 4096), CORR_ENTRIES, "corr hash: bits 0 to 5 and 11 to 16 reach every entry");
+
+#ifndef APF_SMALL
+  // A smaller table drops index bits 11:6, which carry a column's line bits
+  // 11:6, so these spreads hold at the full size only.
+  for (int k = 0; k < 1024; k++) lines[k] = 0x500000 + 64 * (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 1024), 1024, "corr hash: column of 1,024 lines at a 64-line pitch");
+  for (int k = 0; k < 32; k++) lines[k] = 0x500040 + 2048 * (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 32), 32, "corr hash: 32 lines 128 KiB apart get 32 indices");
+  for (int k = 0; k < 512; k++) lines[k] = 0x500040 + 2048 * (uint64_t)(k / 16) + (uint64_t)(k % 16);
+  expect_value((uint64_t)corr_distinct(lines, 512), 512, "corr hash: 32 nodes of 16 lines, 128 KiB apart, get 512 indices");
+#endif
 }
 
 // P and M share an index with different tags, N shares P's index and tag
 static void test_corr_same_index(void) {
-  uint64_t p = 0x600123, mline = 0x601163, n = 0x1600122, y = 0x700000;
+  uint64_t p = 0x600123, mline = corr_alias(p, 12), n = corr_alias(p, 24), y = 0x700000;
   expect_value(corr_index(mline), corr_index(p), "same index: M aliases P");
   expect(corr_tag(mline) != corr_tag(p), "same index: M and P differ in tag");
   expect_value(corr_index(n), corr_index(p), "same index: N aliases P");
