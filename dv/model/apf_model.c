@@ -662,26 +662,29 @@ static int level_judge(int engine) {
   return level;
 }
 
+// An engine below the minimum samples keeps its counts into the next epoch
 static void epoch_end(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
     if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
   counter_add(&m.epochs);
 
+  uint32_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     if (!ENGINE_PRESENT(e)) continue;
     m.epoch_engine[e][EP_ISSUED] = m.issued[e];
     m.epoch_engine[e][EP_USEFUL] = m.useful[e];
     m.epoch_engine[e][EP_LATE] = m.late[e];
     m.epoch_engine[e][EP_USELESS] = m.useless[e];
+    if (m.issued[e] < samples) continue;
+    m.issued[e] = 0;
+    m.useful[e] = 0;
+    m.late[e] = 0;
+    m.useless[e] = 0;
   }
   m.epoch_misses = m.misses;
   m.epoch_pollution = m.pollution;
   m.epoch_mesh = (uint32_t)m.mesh_max;
 
-  memset(m.issued, 0, sizeof m.issued);
-  memset(m.useful, 0, sizeof m.useful);
-  memset(m.late, 0, sizeof m.late);
-  memset(m.useless, 0, sizeof m.useless);
   m.misses = m.next_misses;
   m.pollution = m.next_pollution;
   m.next_misses = 0;

@@ -148,6 +148,10 @@ _Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 4
 // distance never holds D lines, so such an access predicts but does not train.
 #define STRIDE_TAG_FROM_SET_BITS 1  // 0 keeps the tag at h[15:5] with fewer sets
 
+// Sample window reading
+// Every present engine carries I, U, La and X while I < S, also a static one,
+// and its epoch registers show the counts of each epoch end.
+
 // Table sweep reading
 #define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
 

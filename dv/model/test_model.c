@@ -2159,6 +2159,54 @@ static void test_epoch_registers(void) {
   expect_value(data, 40, "epoch: register value in b + 9");
 }
 
+// SAMPLE WINDOW
+// Below the 32 samples of reset an engine keeps its counts, and the epoch that
+// brings I to 32 judges them all
+static void test_sample_window(void) {
+  static const struct {
+    int issues;
+    int late_merges;
+    uint32_t registers[4];
+    uint32_t levels;
+    const char *name;
+  } epochs[] = {
+      {20, 2, {20, 2, 2, 3}, 0x2222, "window: 20 issued are not judged"},
+      {20, 0, {40, 2, 2, 3}, 0x2221, "window: carried counts are judged"},
+      {10, 0, {10, 0, 0, 0}, 0x2221, "window: counts restart after a sampled judgement"},
+      {10, 4, {20, 4, 4, 0}, 0x2221, "window: counts carry again"},
+  };
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  for (int i = 0; i < 3; i++) {
+    apf_model_feedback(3, 0x77, 0, 0, 0);
+    end_cycle();
+  }
+  for (unsigned k = 0; k < sizeof epochs / sizeof epochs[0]; k++) {
+    run_epoch(epochs[k].issues, 0, epochs[k].late_merges, 0, 0);
+    idle(16);
+    for (uint32_t r = 0; r < 4; r++) {
+      char name[96];
+      snprintf(name, sizeof name, "%s: register 0x%03x", epochs[k].name, 0x400 + 4 * r);
+      expect_read(0x400 + 4 * r, epochs[k].registers[r], name);
+    }
+    expect_read(0x014, epochs[k].levels, epochs[k].name);
+  }
+
+  // Flush and counter clear keep the carried counts, reset clears them
+  write_cycle(0x00C, 0x3);
+  run_epoch(12, 0, 0, 0, 0);
+  idle(16);
+  expect_read(0x400, 32, "window: flush and counter clear keep the carry");
+  expect_read(0x014, 0x2220, "window: carried 32 issued step down");
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch(12, 0, 0, 0, 0);
+  idle(16);
+  expect_read(0x400, 12, "window: reset clears the carry");
+}
+
 // THROUGHPUT
 static void test_speed(void) {
   start(0);
@@ -2235,6 +2283,7 @@ int main(void) {
   test_disable();
   test_event_cycles();
   test_epoch_registers();
+  test_sample_window();
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
