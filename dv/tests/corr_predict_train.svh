@@ -12,12 +12,13 @@ task automatic test_corr_predict_train();
   set_exact(1);
 
   // Y shares X's index with another tag, X_ALIAS shares both index and tag with X, and all
-  // of them sit in one L2 set with the chain, so every pass misses.
+  // of them sit in one L2 set with the chain, so every pass misses. Flipping the bits of
+  // x^k * P(x) leaves the remainder as it was.
   corr_chain(line_of(52'h0_8000_0000) + 46'h15, 37, chain);
   position = rng.range(4, 30);
   x = chain[position];
-  y = x ^ (46'h1 << 5) ^ (46'h1 << 23);
-  x_alias = x ^ (46'h1 << 24) ^ (46'h1 << 36);
+  y = x ^ (46'h1053 << 12);
+  x_alias = x ^ (46'h1053 << 24);
   if (corr_index(y) != corr_index(x) || corr_tag(y) == corr_tag(x) ||
       corr_index(x_alias) != corr_index(x) || corr_tag(x_alias) != corr_tag(x))
     test_fail("the lines of one index are built wrong");

@@ -202,9 +202,16 @@ corr_entry_t      corr_table[int];
 logic [LineW-1:0] corr_history[$];  // newest first
 logic [LineW-1:0] corr_recent[$];  // recent-issue filter, oldest first
 
-// Correlation index, the middle term rotated by six bits
+// Correlation index, the line's remainder modulo x^12 + x^6 + x^4 + x + 1
 function automatic logic [11:0] corr_index(input logic [LineW-1:0] line);
-  return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+  logic [12:0] power = 13'h1;
+  logic [11:0] index = '0;
+  for (int b = 0; b < LineW; b++) begin
+    if (line[b]) index ^= power[11:0];
+    power = power << 1;
+    if (power[12]) power = {1'b0, power[11:0] ^ 12'h053};
+  end
+  return index;
 endfunction
 
 function automatic logic [11:0] corr_tag(input logic [LineW-1:0] line);
