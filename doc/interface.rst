@@ -459,14 +459,20 @@ The correlation engine records which miss followed which and replays the
 recorded successors when a miss repeats, as a pointer-chasing loop does. It
 takes misses and prefetch hits. Its successor table has 4,096 direct-mapped
 entries in a one-port SRAM, indexed by a 12-bit hash of the line and tagged
-with line bits 23:12::
+with line bits 23:12. The index is the remainder of the 46-bit line, taken as
+a polynomial over GF(2), modulo P(x) = x^12 + x^6 + x^4 + x + 1. It is the
+exclusive or of ``r(b)`` = x^b mod P over every set bit ``b`` of the line::
 
-    index(L) = L[11:0] ^ {L[17:12], L[23:18]} ^ L[35:24] ^ {2'b00, L[45:36]}
+    index(L) = XOR of r(b) over every b in 0..45 with L[b] = 1
+    r(b)     = 12'b1 << b                                          for b < 12
+    r(b + 1) = {r(b)[10:0], 1'b0} ^ (r(b)[11] ? 12'h053 : 12'h000)
     tag(L)   = L[23:12]
 
-The second term is rotated by six bits. A plain fold would lay bits 15:12 over
-bits 3:0, so nodes placed a power of two apart to share L2 sets (128 KiB
-apart, say) would share a few hundred entries.
+P is primitive and x does not divide it, so any 12 consecutive line bits map
+one to one onto the 4,096 entries. Nodes placed a power of two apart (a column
+walk at any power-of-two pitch, or a list laid out to share L2 sets) therefore
+spread over the whole table instead of piling onto a few hundred entries. A table with fewer entries is indexed by
+the low bits of the same ``index(L)``.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
 ``succ1`` with its own valid bit (the previous different successor). A

@@ -84,7 +84,7 @@ module apf_corr
 
   // FUNCTIONS
   function automatic key_t key_of(input logic [LineW-1:0] line);
-    logic [11:0] hash;
+    logic [CorrHashW-1:0] hash;
     hash = corr_hash(line);
     return '{index: hash[IndexW-1:0], tag: line[TagLow+CorrTagW-1:TagLow]};
   endfunction

@@ -59,6 +59,8 @@ package apf_pkg;
   localparam int unsigned RegionOffW = 5;
   localparam int unsigned PatternTagW = 5;
   localparam int unsigned CorrTagW = 12;
+  localparam int unsigned CorrHashW = 12;
+  localparam logic [CorrHashW-1:0] CorrPolyLow = 12'h053;  // x^6 + x^4 + x + 1
   localparam logic [ConfW-1:0] SpatialConf = 2'd2;
   localparam logic [ConfW-1:0] CorrConf = 2'd1;
 
@@ -319,9 +321,17 @@ package apf_pkg;
     return line[11:0] ^ line[23:12] ^ line[35:24] ^ {2'b00, line[45:36]};
   endfunction
 
-  // Correlation index: the middle term is rotated, so lines a power of two apart spread out
-  function automatic logic [11:0] corr_hash(input logic [LineW-1:0] line);
-    return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+  // Correlation index: remainder of the line modulo x^12 + x^6 + x^4 + x + 1
+  function automatic logic [CorrHashW-1:0] corr_hash(input logic [LineW-1:0] line);
+    logic [CorrHashW-1:0] power;  // x^b mod P
+    logic [CorrHashW-1:0] hash;
+    power = CorrHashW'(1);
+    hash  = '0;
+    for (int b = 0; b < LineW; b++) begin
+      if (line[b]) hash ^= power;
+      power = {power[CorrHashW-2:0], 1'b0} ^ (power[CorrHashW-1] ? CorrPolyLow : '0);
+    end
+    return hash;
   endfunction
 
   function automatic logic [LineW-1:0] line_of(input logic [PaW-1:0] addr);

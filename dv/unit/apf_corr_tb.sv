@@ -109,8 +109,14 @@ module apf_corr_tb;
   int compared;
   int mismatches;
 
+  // Long division by x^12 + x^6 + x^4 + x + 1, top bit first
   function automatic logic [11:0] index_of(input logic [LineW-1:0] line);
-    return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+    logic [LineW-1:0] remainder;
+    remainder = line;
+    for (int b = LineW - 1; b >= 12; b--) begin
+      if (remainder[b]) remainder ^= LineW'(13'h1053) << (b - 12);
+    end
+    return remainder[11:0];
   endfunction
 
   function automatic void model_reset();
@@ -475,7 +481,7 @@ module apf_corr_tb;
     // A line with A's index and another tag replaces A's entry.
     start("tag mismatch replacement");
     set_static(1, 2);
-    alias_a = A ^ 46'h1040;
+    alias_a = A ^ 46'h1053;
     check("alias shares the index", index_of(alias_a) == index_of(A) && alias_a[23:12] != A[23:12]);
     walk('{A, B, alias_a, C, A});
     expect_lines("A lost its entry", '{});
@@ -486,7 +492,7 @@ module apf_corr_tb;
     // finds A's entry and then replaces it, so only the third predicts.
     start("prediction and training on one index");
     set_static(1, 2);
-    alias_a = A ^ 46'h1040;
+    alias_a = A ^ 46'h1053;
     walk('{A, alias_a, alias_a, alias_a});
     expect_lines("alias predicts itself after its write", '{alias_a});
 
@@ -516,7 +522,7 @@ module apf_corr_tb;
     // instead of adding to {B}.
     start("distance 1 back to back on one index");
     set_static(1, 2);
-    alias_a = A ^ 46'h1040;
+    alias_a = A ^ 46'h1053;
     walk('{A, B});
     send(alias_a);
     send(A);
@@ -654,7 +660,7 @@ module apf_corr_tb;
     $display("apf_corr_tb: seed %0d", seed);
     void'($urandom(seed));
     for (int k = 0; k < 48; k++) begin
-      pool[k] = (k % 3 == 0 && k > 0) ? pool[k-1] ^ 46'h1040 : LineW'({$urandom, $urandom});
+      pool[k] = (k % 3 == 0 && k > 0) ? pool[k-1] ^ 46'h1053 : LineW'({$urandom, $urandom});
     end
     for (int k = 0; k < 48; k++) chase[k] = int'($urandom % 48);
     for (int n = 0, at = 0; n < 30000; n++) begin
