@@ -28,11 +28,15 @@ elab:
 test: model-test unit sim-build
 	$(RUN_TESTS)
 
+# The model is checked at the full sizes and at the reduced sizes of APF_SMALL
 model-test:
 	@mkdir -p $(BUILD)/model
 	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
 	  -o $(BUILD)/model/test_model
 	$(BUILD)/model/test_model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
+	  -o $(BUILD)/model/test_model_small
+	$(BUILD)/model/test_model_small
 
 unit: $(UNIT_TESTS:%=unit-%)
 

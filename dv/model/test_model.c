@@ -1,9 +1,17 @@
 #include <stdint.h>
 #include <stdio.h>
+#include <string.h>
 #include <time.h>
 
 #include "apf_model.h"
 #include "apf_model_state.h"
+
+// Checks of the full tables only
+#ifdef APF_SMALL
+#define FULL_SIZES 0
+#else
+#define FULL_SIZES 1
+#endif
 
 // EXPECTED REGISTER VALUES
 #define HWCFG_EXPECTED 0xFu
@@ -2207,6 +2215,105 @@ static void test_sample_window(void) {
   expect_read(0x400, 12, "window: reset clears the carry");
 }
 
+// TABLE SIZES
+// Written against the size macros, so they hold at either configuration
+static int error_has(const char *text) { return strstr(apf_model_last_error(), text) != NULL; }
+
+static void test_table_sizes(void) {
+  // Recent-line filter
+  start(0);
+  for (uint64_t i = 0; i <= RECENT_LINES; i++) touch(0x40, 0x700000 + i, 0);
+  touch(0x40, 0x700001, 0);
+  touch(0x40, 0x700000, 0);
+  settle();
+  expect_value(apf_model_counter(APF_CNT_FILTERED), 1, "sizes: the recent-line filter keeps its last lines");
+
+  // Stride sets and ways, h = pc[17:2] for a short PC
+  start(0);
+  for (uint32_t k = 0; k <= STRIDE_WAYS; k++) touch(4 * (1 + k * STRIDE_SETS), 0x710000 + 64 * (uint64_t)k, 0);
+  int valid = 0;
+  int first = 0;
+  for (int w = 0; w < STRIDE_WAYS; w++) {
+    valid += m.table[1][w].valid;
+    if (m.table[1][w].valid && m.table[1][w].tag == 0) first = 1;
+    expect(!m.table[0][w].valid, "sizes: one stride set per low hash bits");
+  }
+  expect_value((uint64_t)valid, STRIDE_WAYS, "sizes: every stride way of the set taken");
+  expect(!first, "sizes: the pseudo-LRU victim is the first way filled");
+
+  // Pollution filter, hash bit 11 lies above the index of a smaller filter
+  start(0);
+  apf_model_feedback(0, 0x123, 0, 1, 0x720000);
+  end_cycle();
+  apf_model_train(0, 0x40, (0x720000ull ^ 0x800) << 6, 1, 0);
+  end_cycle();
+  settle();
+  expect_value(apf_model_counter(APF_CNT_POLLUTION_HIT), POLLUTION_BITS < 4096 ? 1 : 0,
+               "sizes: the pollution filter takes the low hash bits");
+
+  // Stream trackers, one 4 KiB page each
+  start(0);
+  for (uint64_t k = 0; k <= STREAM_TRACKERS; k++) touch(0x800 + 4 * k, 0x740000 + 64 * k, 1);
+  idle(8);
+  valid = 0;
+  first = 0;
+  for (int i = 0; i < STREAM_TRACKERS; i++) {
+    valid += m.tracker[i].valid;
+    if (m.tracker[i].valid && m.tracker[i].region == 0x740000 >> 6) first = 1;
+  }
+  expect_value((uint64_t)valid, STREAM_TRACKERS, "sizes: every tracker taken");
+  expect(!first, "sizes: the least recently used tracker is replaced");
+
+  // Recent-issue filter, with each request filled in the next cycle
+  start(0);
+  for (uint64_t i = 0; i <= RECENT_ISSUES; i++) {
+    apf_model_issue(0x750000 + i, 0, 0, 1);
+    end_cycle();
+    apf_model_feedback(0, 0x750000 + i, 0, 0, 0);
+    end_cycle();
+  }
+  apf_model_issue(0x750001, 0, 0, 1);
+  expect(error_has("issued lines"), "sizes: the second line is still in the recent-issue filter");
+  end_cycle();
+  apf_model_issue(0x750000, 0, 0, 1);
+  expect(!error_has("issued lines"), "sizes: the first line has left the recent-issue filter");
+  end_cycle();
+
+  // In-flight entries bound the outstanding count under the cap of 48
+  start(0);
+  for (uint64_t i = 0; i < INFLIGHT_ENTRIES; i++) {
+    apf_model_issue(0x760000 + i, 0, 0, 1);
+    expect(!error_has("in flight,"), "sizes: a request below the in-flight limit");
+    end_cycle();
+  }
+  apf_model_issue(0x760000 + INFLIGHT_ENTRIES, 0, 0, 1);
+  expect(error_has("in flight,"), "sizes: no request past the in-flight entries");
+  end_cycle();
+
+  // Each sweep takes one cycle per entry
+  start(0);
+  idle(CORR_SWEEP_CYCLES - 12);
+  expect_read(0x010, SWEEP_BIT, "sizes: the correlation sweep runs");
+  idle(20);
+  expect_read(0x010, 0, "sizes: the sweeps end after one cycle per entry");
+
+  // Correlation history, at its own depth and one beyond
+  for (int extra = 0; extra <= (CORR_HISTORY < 64); extra++) {
+    int distance = CORR_HISTORY + extra;
+    start_after_sweep(CORR_ONLY, 1);
+    corr_row(0x10200u | (uint32_t)distance);
+    for (int i = 0; i <= distance; i++) {
+      touch(PC_P, CORR_BASE + 0x100 + (uint64_t)i, 1);
+      idle(2);
+    }
+    corr_forget();
+    touch(PC_P, CORR_BASE + 0x100, 1);
+    idle(CORR_WAIT);
+    expect_value((uint64_t)outstanding(), extra ? 0 : 1,
+                 extra ? "sizes: a distance beyond the history does not train" : "sizes: the deepest history line trains");
+  }
+}
+
 // THROUGHPUT
 static void test_speed(void) {
   start(0);
@@ -2232,58 +2339,61 @@ static void test_speed(void) {
 }
 
 int main(void) {
+  // Checks skipped at the reduced sizes depend on the full tables, as noted
+  // on each, and the table-size checks cover the reduced tables instead.
   test_reset_values();
   test_apb_errors();
   test_stride_trigger();
-  test_stride_region();
+  if (FULL_SIZES) test_stride_region();  // more requests in flight than 8 entries hold
   test_stride_subline();
-  test_stride_plru();
+  if (FULL_SIZES) test_stride_plru();  // eight ways, two in the reduced table
   test_issue_rules();
   test_counters();
   test_counter_preload();
   test_flush();
   test_refetch();
-  test_status();
-  test_status_relaxed();
+  if (FULL_SIZES) test_status();  // sweep bit read past the 64-cycle sweep
+  if (FULL_SIZES) test_status_relaxed();  // sweep bit read past the 64-cycle sweep
   test_pollution();
   test_levels();
   test_generation();
   test_level0_sampling();
   {
-    test_stream_ascending();
+    if (FULL_SIZES) test_stream_ascending();  // bursts longer than 8 in-flight entries
     test_stream_descending();
     test_stream_window();
-    test_stream_trackers();
-    test_stream_distance();
+    if (FULL_SIZES) test_stream_trackers();  // 32 trackers
+    if (FULL_SIZES) test_stream_distance();  // bursts longer than 8 in-flight entries
     test_stream_interleaved();
-    test_stream_page_size();
-    test_stream_intake();
+    if (FULL_SIZES) test_stream_page_size();  // bursts longer than 8 in-flight entries
+    if (FULL_SIZES) test_stream_intake();  // 8-entry intake FIFO
     test_stream_settings();
-    test_stream_with_stride();
+    if (FULL_SIZES) test_stream_with_stride();  // 8 in-flight and recent-issue entries
     test_stream_sampling();
   }
   test_stream_exit();
   test_covered();
-  test_spatial_replay();
-  test_spatial_confirm();
-  test_spatial_buffer();
-  test_spatial_pairs();
-  test_spatial_apply();
-  test_spatial_due_sampling();
+  if (FULL_SIZES) test_spatial_replay();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_confirm();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_buffer();  // 4-entry write buffer and 64 generations
+  if (FULL_SIZES) test_spatial_pairs();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_apply();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_due_sampling();  // 64 fillers, whose writes alias in 64 pattern entries
   test_corr_hash();
-  test_corr_distance();
+  if (FULL_SIZES) test_corr_distance();  // distance 64, beyond the 8-line history
   test_corr_same_index();
-  test_corr_exit();
+  if (FULL_SIZES) test_corr_exit();  // distance 64, and lines 64 apart share an entry
   test_corr_due();
-  test_corr_due_sampling();
-  test_sweep();
-  test_covered_footprint();
-  test_covered_intake();
-  test_covered_region();
-  test_disable();
-  test_event_cycles();
+  if (FULL_SIZES) test_corr_due_sampling();  // lines 256 apart share one of 64 successor entries
+  if (FULL_SIZES) test_sweep();  // sweeps of 2,048 and 4,096 cycles
+  if (FULL_SIZES) test_covered_footprint();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_covered_intake();  // 8-entry intake FIFO
+  if (FULL_SIZES) test_covered_region();  // loop lines 4 KiB apart share one of 64 successor entries
+  if (FULL_SIZES) test_disable();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_event_cycles();  // 8-entry intake FIFO and 4-entry write buffer
   test_epoch_registers();
   test_sample_window();
+  test_table_sizes();
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
