@@ -647,7 +647,17 @@ For each engine and epoch the controller counts, from port events:
 Globally it counts ``M``, demand accesses of kind miss, and ``P``, pollution
 hits. Issue and feedback events and the mesh load in cycles up to and
 including ``B`` belong to the ending epoch. Misses and pollution hits belong to the epoch of their lane.
-Counts saturate at 2^24 - 1 and restart at zero in every epoch.
+Counts saturate at 2^24 - 1. ``M``, ``P`` and the highest mesh load restart at
+zero in every epoch.
+
+An engine's ``I``, ``U``, ``La`` and ``X`` restart at zero after an epoch end
+at which the engine was sampled (``I >= S`` with the counts as carried, see
+the rules below). After an epoch end at which it was not sampled it keeps
+them, and the next epoch adds its events to them. We carry the counts because
+an engine that issues fewer than ``S`` requests every epoch would otherwise
+never be judged. The carry depends only on ``I`` and ``S``, so it applies to
+static engines as well. Only reset clears the counts. A flush and the
+clear-counters command leave them as they are.
 
 Pollution filter: 4,096 bits indexed by a 12-bit hash of the line::
 
@@ -662,8 +672,9 @@ the end of any cycle in which the inserts since the last clear reach the
 programmed clear interval ``N`` (so lowering ``N`` below the current count
 clears it at once). An insert in a clearing cycle is lost and is not counted.
 
-At the end of each epoch every adaptive engine that is present is judged, with
-the settings in force for the boundary access and thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
+At the end of each epoch every adaptive engine that is present is judged on
+its counts as carried, with the settings in force for the boundary access and
+thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
 lateness, ``Tp`` pollution, ``S`` minimum samples)::
 
     sampled    = I >= S
@@ -695,11 +706,12 @@ front end stamps every access with a level generation, which changes at the
 the levels of the access's generation. The design and the reference model
 therefore change level on the same access.
 
-The counts of the last completed epoch (``I``, ``U``, ``La`` and ``X`` of every
-engine, ``M``, ``P`` and the highest mesh load) are kept in the epoch registers
-and change together with ``LEVELS``, which then holds the levels that these
-counts produced. They read zero until the first epoch ends, and only reset
-clears them.
+The epoch registers hold, for every engine, the ``I``, ``U``, ``La`` and ``X``
+of its last epoch end, carried counts included, which are the counts its last
+judgement used. ``M``, ``P`` and the highest mesh load are those of the last
+completed epoch. The registers change together with ``LEVELS``, which then
+holds the levels that these counts produced. They read zero until the first
+epoch ends, and only reset clears them.
 
 Registers
 ---------
@@ -911,8 +923,9 @@ Global counters are at 0x300.
 Epoch registers
 ~~~~~~~~~~~~~~~
 
-The counts of the last completed epoch are read-only, 24 bits wide in bits
-23:0, and change at each epoch end together with ``LEVELS``. Engine ``e`` has
+The counts of the last judgement (engine counts as carried, see Feedback
+controller) are read-only, 24 bits wide in bits 23:0, and change at each epoch
+end together with ``LEVELS``. Engine ``e`` has
 its block at ``0x400 + 0x10 * e``.
 
 .. list-table::

@@ -281,6 +281,7 @@ module apf_feedback
       count_t useful_total;
       count_t late_total;
       count_t useless_total;
+      logic   reached;  // the ending epoch's counts hold enough samples
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -300,14 +301,17 @@ module apf_feedback
       assign useful_total = add_saturate(useful_q, LaneCountW'(useful_step_q));
       assign late_total = add_saturate(late_q, LaneCountW'(late_step_q));
       assign useless_total = add_saturate(useless_q, LaneCountW'(useless_step_q));
+      assign reached = issued_total >= EpochCountW'(min_samples_q);
 
+      // An engine that was not sampled keeps its counts into the next epoch, because one that
+      // issues fewer than S requests an epoch would otherwise never be judged.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           issued_q <= '0;
           useful_q <= '0;
           late_q <= '0;
           useless_q <= '0;
-        end else if (count_end_q) begin
+        end else if (count_end_q && reached) begin
           issued_q <= '0;
           useful_q <= '0;
           late_q <= '0;
@@ -332,12 +336,11 @@ module apf_feedback
       logic accurate_q;
       logic inaccurate_q;
       logic lagging_q;
-      logic enough_samples;
-
-      assign enough_samples = snapshot_issued_q >= EpochCountW'(min_samples_q);
+      logic snapshot_sampled_q;
 
       always_ff @(posedge clk_i) begin
         if (count_end_q) begin
+          snapshot_sampled_q <= reached;
           snapshot_issued_q <= issued_total;
           snapshot_useful_q <= useful_total;
           snapshot_late_q <= late_total;
@@ -349,9 +352,9 @@ module apf_feedback
           late_product_q <= ProductW'(lateness_q) * ProductW'(snapshot_useful_q);
         end
         if (product_valid_q) begin
-          sampled_q <= enough_samples;
-          accurate_q <= enough_samples && scaled(snapshot_useful_q) >= high_product_q;
-          inaccurate_q <= enough_samples && scaled(snapshot_useful_q) < low_product_q;
+          sampled_q <= snapshot_sampled_q;
+          accurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) >= high_product_q;
+          inaccurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) < low_product_q;
           lagging_q <= snapshot_late_q != '0 && scaled(snapshot_late_q) >= late_product_q;
         end
       end
@@ -509,12 +512,36 @@ module apf_feedback
                                         level_now[e] <= level_next[e] + 1'b1);
 
     if (EnginesBuilt[e]) begin : g_present
+      epoch_engine_t counts;
+      epoch_engine_t counts_q;
+
+      assign counts = {
+        g_engine[e].g_present.issued_q,
+        g_engine[e].g_present.useful_q,
+        g_engine[e].g_present.late_q,
+        g_engine[e].g_present.useless_q
+      };
+
+      always_ff @(posedge clk_i) begin
+        counts_q <= counts;
+      end
+
       a_counts_restart :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       count_end_q |=> g_engine[e].g_present.issued_q == '0 &&
-                                       g_engine[e].g_present.useful_q == '0 &&
-                                       g_engine[e].g_present.late_q == '0 &&
-                                       g_engine[e].g_present.useless_q == '0);
+                       count_end_q && g_engine[e].g_present.reached |=> counts == '0);
+
+      // Saturated counts stay at the top, so no count of an engine that was not sampled drops.
+      a_counts_carry :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       count_end_q && !g_engine[e].g_present.reached |=>
+                       counts.issued >= counts_q.issued && counts.useful >= counts_q.useful &&
+                       counts.late >= counts_q.late && counts.useless >= counts_q.useless);
+
+      a_judged_counts :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       count_end_q |=> g_engine[e].g_present.snapshot_sampled_q ==
+                                       (g_engine[e].g_present.snapshot_issued_q >=
+                                        EpochCountW'(min_samples_q)));
     end
   end
 

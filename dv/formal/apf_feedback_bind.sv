@@ -1,7 +1,32 @@
 bind apf_feedback apf_feedback_props u_feedback_props (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .epoch_end_i   (epoch_end_i),
-    .level_o       (level_o),
-    .level_status_o(level_status_o)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .epoch_end_i(epoch_end_i),
+    .level_o(level_o),
+    .level_status_o(level_status_o),
+    .count_end_i(count_end_q),
+    .reached_i({
+      g_engine[3].g_present.reached,
+      g_engine[2].g_present.reached,
+      g_engine[1].g_present.reached,
+      g_engine[0].g_present.reached
+    }),
+    .counts_i({
+      g_engine[3].g_present.issued_q,
+      g_engine[3].g_present.useful_q,
+      g_engine[3].g_present.late_q,
+      g_engine[3].g_present.useless_q,
+      g_engine[2].g_present.issued_q,
+      g_engine[2].g_present.useful_q,
+      g_engine[2].g_present.late_q,
+      g_engine[2].g_present.useless_q,
+      g_engine[1].g_present.issued_q,
+      g_engine[1].g_present.useful_q,
+      g_engine[1].g_present.late_q,
+      g_engine[1].g_present.useless_q,
+      g_engine[0].g_present.issued_q,
+      g_engine[0].g_present.useful_q,
+      g_engine[0].g_present.late_q,
+      g_engine[0].g_present.useless_q
+    })
 );

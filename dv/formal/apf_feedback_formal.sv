@@ -1,7 +1,6 @@
 // Formal harness of the feedback controller at small sizes.
 module apf_feedback_formal
   import apf_pkg::*;
-  import apf_formal_pkg::*;
 (
     input logic                     clk_i,
     input obs_t      [NumLanes-1:0] lanes_s0_i,
@@ -27,7 +26,7 @@ module apf_feedback_formal
   // FRONT-END RULES
   // An epoch holds at least 1,024 accesses and the port takes two a cycle, so
   // epoch ends are 512 cycles apart or more. The proof allows them much closer.
-  logic [EpochGapW-1:0] gap_q;
+  logic [apf_formal_pkg::EpochGapW-1:0] gap_q;
 
   always_ff @(posedge clk_i) begin
     if (init_q || |epoch_end_i) begin
@@ -51,7 +50,7 @@ module apf_feedback_formal
   end
 
   apf_feedback #(
-      .Cfg(SmallCfg)
+      .Cfg(apf_formal_pkg::SmallCfg)
   ) u_feedback (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),

@@ -1,12 +1,15 @@
-// Level properties: every level stays in range and moves at most one step per epoch.
+// Level properties and the carry of engine counts across epoch ends.
 module apf_feedback_props
   import apf_pkg::*;
 (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic [  NumLanes-1:0]                             epoch_end_i,
-    input logic [           1:0][NumEngines-1:0][LevelW-1:0] level_o,
-    input logic [NumEngines-1:0][    LevelW-1:0]             level_status_o
+    input logic                                                       clk_i,
+    input logic                                                       rst_ni,
+    input logic          [  NumLanes-1:0]                             epoch_end_i,
+    input logic          [           1:0][NumEngines-1:0][LevelW-1:0] level_o,
+    input logic          [NumEngines-1:0][    LevelW-1:0]             level_status_o,
+    input logic                                                       count_end_i,
+    input logic          [NumEngines-1:0]                             reached_i,
+    input epoch_engine_t [NumEngines-1:0]                             counts_i
 );
 
   localparam logic [LevelW-1:0] TopLevel = LevelW'(NumLevels - 1);
@@ -48,8 +51,48 @@ module apf_feedback_props
     end
   end
 
+  // CARRIED COUNTS
+  // The controller asserts count_end_i in the cycle after the epoch end, and reached_i
+  // marks an engine sampled at that end.
+  epoch_engine_t [NumEngines-1:0] counts_q;
+  logic [NumEngines-1:0] carry_q;
+  logic [NumEngines-1:0] restart_q;
+  logic [NumEngines-1:0] kept;
+  logic [NumEngines-1:0] cleared;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counts_q  <= '0;
+      carry_q   <= '0;
+      restart_q <= '0;
+    end else begin
+      counts_q  <= counts_i;
+      carry_q   <= count_end_i ? ~reached_i : '0;
+      restart_q <= count_end_i ? reached_i : '0;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      kept[e] = counts_i[e].issued >= counts_q[e].issued &&
+          counts_i[e].useful >= counts_q[e].useful &&
+          counts_i[e].late >= counts_q[e].late &&
+          counts_i[e].useless >= counts_q[e].useless;
+      cleared[e] = counts_i[e] == '0;
+    end
+  end
+
   // ASSERTIONS
 `ifdef FORMAL
+  c_counts_carried :
+  cover property (@(posedge clk_i) rst_ni && (carry_q & kept) != '0 && counts_q != '0);
+
+  f_counts_carry :
+  assert property (@(posedge clk_i) !rst_ni || (carry_q & ~kept) == '0);
+
+  f_counts_restart :
+  assert property (@(posedge clk_i) !rst_ni || (restart_q & ~cleared) == '0);
+
   c_level_moved :
   cover property (@(posedge clk_i) rst_ni && moved != '0);
 
@@ -71,6 +114,14 @@ module apf_feedback_props
   for (genvar e = 0; e < NumEngines; e++) begin : g_move
     a_one_move_per_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni) moved[e] |-> armed_q[e]);
+  end
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_counts
+    a_counts_carry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) carry_q[e] |-> kept[e]);
+
+    a_counts_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q[e] |-> cleared[e]);
   end
 `endif
 
