@@ -559,7 +559,7 @@ static void stride_trigger(stride_entry_t *entry, uint64_t addr, int region_shif
 // threshold with a stride shorter than its region
 static int stride_access(uint32_t hash, uint64_t addr, int large_page) {
   int set = (int)(hash & (STRIDE_SETS - 1));
-  uint32_t tag = hash >> (STRIDE_TAG_FROM_SET_BITS ? STRIDE_SET_BITS : 5);
+  uint32_t tag = hash >> STRIDE_SET_BITS;
   stride_entry_t *ways = m.table[set];
   uint32_t a24 = (uint32_t)addr & ADDR24_MASK;
 

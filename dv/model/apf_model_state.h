@@ -140,18 +140,6 @@ _Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 4
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
 #define CORR_LOST_MOVES_SAMPLE 1    // candidates lost to a disable still move the level-0 counter
 
-// Reduced configuration readings
-// A smaller table takes the low bits of the full-size index (pollution filter,
-// pattern history and successor table), and each sweep takes one cycle per
-// entry of its table. The outstanding count is bounded by the smaller of the
-// cap and the in-flight entries. A correlation history shorter than the
-// distance never holds D lines, so such an access predicts but does not train.
-#define STRIDE_TAG_FROM_SET_BITS 1  // 0 keeps the tag at h[15:5] with fewer sets
-
-// Sample window reading
-// Every present engine carries I, U, La and X while I < S, also a static one,
-// and its epoch registers show the counts of each epoch end.
-
 // Table sweep reading
 #define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
 
