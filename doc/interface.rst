@@ -459,14 +459,20 @@ The correlation engine records which miss followed which and replays the
 recorded successors when a miss repeats, as a pointer-chasing loop does. It
 takes misses and prefetch hits. Its successor table has 4,096 direct-mapped
 entries in a one-port SRAM, indexed by a 12-bit hash of the line and tagged
-with line bits 23:12::
+with line bits 23:12. The index is the remainder of the 46-bit line, taken as
+a polynomial over GF(2), modulo P(x) = x^12 + x^6 + x^4 + x + 1. It is the
+exclusive or of ``r(b)`` = x^b mod P over every set bit ``b`` of the line::
 
-    index(L) = L[11:0] ^ {L[17:12], L[23:18]} ^ L[35:24] ^ {2'b00, L[45:36]}
+    index(L) = XOR of r(b) over every b in 0..45 with L[b] = 1
+    r(b)     = 12'b1 << b                                          for b < 12
+    r(b + 1) = {r(b)[10:0], 1'b0} ^ (r(b)[11] ? 12'h053 : 12'h000)
     tag(L)   = L[23:12]
 
-The second term is rotated by six bits. A plain fold would lay bits 15:12 over
-bits 3:0, so nodes placed a power of two apart to share L2 sets (128 KiB
-apart, say) would share a few hundred entries.
+P is primitive and x does not divide it, so any 12 consecutive line bits map
+one to one onto the 4,096 entries. Nodes placed a power of two apart (a column
+walk at any power-of-two pitch, or a list laid out to share L2 sets) therefore
+spread over the whole table instead of piling onto a few hundred entries. A table with fewer entries is indexed by
+the low bits of the same ``index(L)``.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
 ``succ1`` with its own valid bit (the previous different successor). A
@@ -641,7 +647,17 @@ For each engine and epoch the controller counts, from port events:
 Globally it counts ``M``, demand accesses of kind miss, and ``P``, pollution
 hits. Issue and feedback events and the mesh load in cycles up to and
 including ``B`` belong to the ending epoch. Misses and pollution hits belong to the epoch of their lane.
-Counts saturate at 2^24 - 1 and restart at zero in every epoch.
+Counts saturate at 2^24 - 1. ``M``, ``P`` and the highest mesh load restart at
+zero in every epoch.
+
+An engine's ``I``, ``U``, ``La`` and ``X`` restart at zero after an epoch end
+at which the engine was sampled (``I >= S`` with the counts as carried, see
+the rules below). After an epoch end at which it was not sampled it keeps
+them, and the next epoch adds its events to them. We carry the counts because
+an engine that issues fewer than ``S`` requests every epoch would otherwise
+never be judged. The carry depends only on ``I`` and ``S``, so it applies to
+static engines as well. Only reset clears the counts. A flush and the
+clear-counters command leave them as they are.
 
 Pollution filter: 4,096 bits indexed by a 12-bit hash of the line::
 
@@ -656,8 +672,9 @@ the end of any cycle in which the inserts since the last clear reach the
 programmed clear interval ``N`` (so lowering ``N`` below the current count
 clears it at once). An insert in a clearing cycle is lost and is not counted.
 
-At the end of each epoch every adaptive engine that is present is judged, with
-the settings in force for the boundary access and thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
+At the end of each epoch every adaptive engine that is present is judged on
+its counts as carried, with the settings in force for the boundary access and
+thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
 lateness, ``Tp`` pollution, ``S`` minimum samples)::
 
     sampled    = I >= S
@@ -689,11 +706,12 @@ front end stamps every access with a level generation, which changes at the
 the levels of the access's generation. The design and the reference model
 therefore change level on the same access.
 
-The counts of the last completed epoch (``I``, ``U``, ``La`` and ``X`` of every
-engine, ``M``, ``P`` and the highest mesh load) are kept in the epoch registers
-and change together with ``LEVELS``, which then holds the levels that these
-counts produced. They read zero until the first epoch ends, and only reset
-clears them.
+The epoch registers hold, for every engine, the ``I``, ``U``, ``La`` and ``X``
+of its last epoch end, carried counts included, which are the counts its last
+judgement used. ``M``, ``P`` and the highest mesh load are those of the last
+completed epoch. The registers change together with ``LEVELS``, which then
+holds the levels that these counts produced. They read zero until the first
+epoch ends, and only reset clears them.
 
 Registers
 ---------
@@ -905,8 +923,9 @@ Global counters are at 0x300.
 Epoch registers
 ~~~~~~~~~~~~~~~
 
-The counts of the last completed epoch are read-only, 24 bits wide in bits
-23:0, and change at each epoch end together with ``LEVELS``. Engine ``e`` has
+The counts of the last judgement (engine counts as carried, see Feedback
+controller) are read-only, 24 bits wide in bits 23:0, and change at each epoch
+end together with ``LEVELS``. Engine ``e`` has
 its block at ``0x400 + 0x10 * e``.
 
 .. list-table::

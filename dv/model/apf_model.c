@@ -443,8 +443,9 @@ static int recent_line_repeat(uint64_t line) {
 }
 
 static uint32_t pollution_hash(uint64_t line) {
-  return (uint32_t)((line & 0xFFF) ^ ((line >> 12) & 0xFFF) ^ ((line >> 24) & 0xFFF) ^
-                    ((line >> 36) & 0x3FF));
+  uint32_t hash = (uint32_t)((line & 0xFFF) ^ ((line >> 12) & 0xFFF) ^ ((line >> 24) & 0xFFF) ^
+                             ((line >> 36) & 0x3FF));
+  return hash & (POLLUTION_BITS - 1);
 }
 
 static int pollution_test(uint64_t line) {
@@ -486,12 +487,12 @@ static void epoch_access(int miss, int pollution_hit) {
 // STRIDE ENGINE
 static int plru_victim(int set) {
   int n = 1;
-  for (int i = 0; i < 3; i++) n = 2 * n + ((m.plru[set] >> n) & 1);
-  return n - 8;
+  for (int i = 0; i < STRIDE_WAY_BITS; i++) n = 2 * n + ((m.plru[set] >> n) & 1);
+  return n - STRIDE_WAYS;
 }
 
 static void plru_touch(int set, int way) {
-  for (int n = way + 8; n > 1; n /= 2) {
+  for (int n = way + STRIDE_WAYS; n > 1; n /= 2) {
     int parent = n / 2;
     if (n % 2 == 0) m.plru[set] |= (uint8_t)(1u << parent);
     else m.plru[set] &= (uint8_t)~(1u << parent);
@@ -558,7 +559,7 @@ static void stride_trigger(stride_entry_t *entry, uint64_t addr, int region_shif
 // threshold with a stride shorter than its region
 static int stride_access(uint32_t hash, uint64_t addr, int large_page) {
   int set = (int)(hash & (STRIDE_SETS - 1));
-  uint32_t tag = hash >> 5;
+  uint32_t tag = hash >> STRIDE_SET_BITS;
   stride_entry_t *ways = m.table[set];
   uint32_t a24 = (uint32_t)addr & ADDR24_MASK;
 
@@ -661,26 +662,29 @@ static int level_judge(int engine) {
   return level;
 }
 
+// An engine below the minimum samples keeps its counts into the next epoch
 static void epoch_end(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
     if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
   counter_add(&m.epochs);
 
+  uint32_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     if (!ENGINE_PRESENT(e)) continue;
     m.epoch_engine[e][EP_ISSUED] = m.issued[e];
     m.epoch_engine[e][EP_USEFUL] = m.useful[e];
     m.epoch_engine[e][EP_LATE] = m.late[e];
     m.epoch_engine[e][EP_USELESS] = m.useless[e];
+    if (m.issued[e] < samples) continue;
+    m.issued[e] = 0;
+    m.useful[e] = 0;
+    m.late[e] = 0;
+    m.useless[e] = 0;
   }
   m.epoch_misses = m.misses;
   m.epoch_pollution = m.pollution;
   m.epoch_mesh = (uint32_t)m.mesh_max;
 
-  memset(m.issued, 0, sizeof m.issued);
-  memset(m.useful, 0, sizeof m.useful);
-  memset(m.late, 0, sizeof m.late);
-  memset(m.useless, 0, sizeof m.useless);
   m.misses = m.next_misses;
   m.pollution = m.next_pollution;
   m.next_misses = 0;
