@@ -8,17 +8,10 @@ extern "C" {
 
 // MODEL TABLE SIZES
 // Each entry names the configuration field of apf_pkg that the model's size stands for, and
-// model_size_check() in apf_tb_pkg.sv compares it with DefaultCfg at time zero. A size that the
-// header lacks gives a value no table has, so the check names it. The burst FIFOs and the
-// pending queue are left out because the model does not predict the counters they drive.
+// model_size_check() in apf_tb_pkg.sv compares it with DefaultCfg at time zero. The burst FIFOs
+// and the pending queue are left out because the model does not predict the counters they drive.
 #define SIZE_MISSING 0xBAD0BAD0u
 #define SIZE(field, value) {(uint32_t)(value), field, #value}
-
-#ifdef INFLIGHT_ENTRIES
-#define INFLIGHT_SIZE SIZE("InflightEntries", INFLIGHT_ENTRIES)
-#else
-#define INFLIGHT_SIZE {SIZE_MISSING, "InflightEntries", "INFLIGHT_ENTRIES missing"}
-#endif
 
 typedef struct {
   uint32_t value;
@@ -32,8 +25,8 @@ static const model_size_t model_sizes[] = {
     SIZE("StrideSets", STRIDE_SETS),
     SIZE("StrideWays", STRIDE_WAYS),
     SIZE("RecentEntries", RECENT_ISSUES),
-    INFLIGHT_SIZE,
-    SIZE("PollutionBits", POLLUTION_WORDS * 64),
+    SIZE("InflightEntries", INFLIGHT_ENTRIES),
+    SIZE("PollutionBits", POLLUTION_BITS),
     SIZE("StreamTrackers", STREAM_TRACKERS),
     SIZE("SpatialRegions", SPATIAL_ENTRIES),
     SIZE("PatternEntries", PATTERN_ENTRIES),
