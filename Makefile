@@ -32,14 +32,18 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test unit sim-build
+test: model-test unit sim-build smoke-small
 	$(RUN_TESTS)
 
+# The model is checked at the full sizes and at the reduced sizes of APF_SMALL
 model-test:
 	@mkdir -p $(BUILD)/model
 	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
 	  -o $(BUILD)/model/test_model
 	$(BUILD)/model/test_model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
+	  -o $(BUILD)/model/test_model_small
+	$(BUILD)/model/test_model_small
 
 unit: $(UNIT_TESTS:%=unit-%)
 

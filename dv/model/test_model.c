@@ -1,9 +1,17 @@
 #include <stdint.h>
 #include <stdio.h>
+#include <string.h>
 #include <time.h>
 
 #include "apf_model.h"
 #include "apf_model_state.h"
+
+// Checks of the full tables only
+#ifdef APF_SMALL
+#define FULL_SIZES 0
+#else
+#define FULL_SIZES 1
+#endif
 
 // EXPECTED REGISTER VALUES
 #define HWCFG_EXPECTED 0xFu
@@ -1481,6 +1489,10 @@ static void corr_forget(void) {
   for (int i = 0; i < 32; i++) touch(PC_Q, next++, 0);
 }
 
+// Another line with the same index, with a different tag when the flipped bit
+// lies in 23:12 and with the same tag when it lies above
+static uint64_t corr_alias(uint64_t line, int bit) { return line ^ (1ull << bit) ^ corr_hash(1ull << bit); }
+
 static void test_corr_distance(void) {
   // Distance 1: A, B, C, then A predicts B
   start_after_sweep(CORR_ONLY, 1);
@@ -1498,7 +1510,7 @@ static void test_corr_distance(void) {
   // At distance 2, B, N, C, D with N an alias of B (same index and tag)
   // give B's entry succ0 D and succ1 C without any prediction on the way
   for (int degree = 1; degree <= 2; degree++) {
-    uint64_t n = 0x1500000;
+    uint64_t n = corr_alias(b, 24);
     uint64_t d = CORR_BASE + 3;
     expect(corr_index(n) == corr_index(b) && corr_tag(n) == corr_tag(b), "corr: N aliases B");
     start_after_sweep(CORR_ONLY, 1);
@@ -1539,35 +1551,52 @@ static void test_corr_distance(void) {
   expect(issue_from(CORR_BASE + 0x100, 3, 1) == 0, "corr: L1 predicts L0");
 }
 
-// Bit 12 folds onto index bit 6, and nodes 128 KiB apart spread over index
-// bits 11 and 6 to 9 instead of piling onto bits 3:0
-static void test_corr_hash(void) {
-  uint64_t line = 0x600123;
-  uint64_t partner = line ^ (1ull << 6) ^ (1ull << 12);
-  expect_value(corr_index(partner), corr_index(line), "corr hash: bits 6 and 12 share an index");
-  expect(corr_tag(partner) != corr_tag(line), "corr hash: bits 6 and 12 differ in tag");
-  expect_value(corr_index(line), 0x13B, "corr hash: index of 0x600123");
-  expect_value(corr_tag(line), 0x600, "corr hash: tag is bits 23:12");
-
-  for (int span = 1; span <= 16; span *= 16) {
-    uint32_t seen[4096 / 32] = {0};
-    int distinct = 0;
-    for (uint64_t k = 0; k < 32; k++) {
-      for (uint64_t j = 0; j < (uint64_t)span; j++) {
-        uint32_t index = corr_index(0x500040 + 2048 * k + j);
-        if (!(seen[index / 32] >> (index % 32) & 1)) distinct++;
-        seen[index / 32] |= 1u << (index % 32);
-      }
-    }
-    expect_value((uint64_t)distinct, 32 * (uint64_t)span,
-                 span == 1 ? "corr hash: 32 lines 128 KiB apart get 32 indices"
-                           : "corr hash: 32 nodes of 16 lines, 128 KiB apart, get 512 indices");
+static int corr_distinct(const uint64_t *lines, int count) {
+  static uint32_t seen[4096 / 32];
+  int distinct = 0;
+  for (int i = 0; i < 4096 / 32; i++) seen[i] = 0;
+  for (int i = 0; i < count; i++) {
+    uint32_t index = corr_index(lines[i]);
+    if (!(seen[index / 32] >> (index % 32) & 1)) distinct++;
+    seen[index / 32] |= 1u << (index % 32);
   }
+  return distinct;
+}
+
+// Bit 12 folds back as x^6 + x^4 + x + 1, and any 12 consecutive line bits
+// reach every entry
+static void test_corr_hash(void) {
+  static uint64_t lines[4096];
+  uint64_t line = 0x600123;
+  uint64_t partner = line ^ (1ull << 12) ^ 0x53;
+  expect_value(corr_index(partner), corr_index(line), "corr hash: bit 12 shares an index with bits 6, 4, 1 and 0");
+  expect(corr_tag(partner) != corr_tag(line), "corr hash: bit 12 changes the tag");
+  expect_value(corr_hash(line), 0xD61, "corr hash: remainder of 0x600123");
+  expect_value(corr_hash(1ull << 24), 0x156, "corr hash: remainder of x^24");
+  expect_value(corr_index(line), 0xD61 & (CORR_ENTRIES - 1), "corr hash: index takes the low bits");
+  expect_value(corr_tag(line), 0x600, "corr hash: tag is bits 23:12");
+  expect_value(corr_index(corr_alias(line, 36)), corr_index(line), "corr hash: alias through bit 36");
+  expect_value(corr_tag(corr_alias(line, 36)), corr_tag(line), "corr hash: alias keeps the tag");
+
+  // Twelve line bits, 0 to 5 and 11 to 16, reach every entry
+  for (int k = 0; k < 4096; k++) lines[k] = 0x500000 ^ (uint64_t)(k & 63) ^ ((uint64_t)(k >> 6) << 11);
+  expect_value((uint64_t)corr_distinct(lines, 4096), CORR_ENTRIES, "corr hash: bits 0 to 5 and 11 to 16 reach every entry");
+
+#ifndef APF_SMALL
+  // A smaller table drops index bits 11:6, which carry a column's line bits
+  // 11:6, so these spreads hold at the full size only.
+  for (int k = 0; k < 1024; k++) lines[k] = 0x500000 + 64 * (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 1024), 1024, "corr hash: column of 1,024 lines at a 64-line pitch");
+  for (int k = 0; k < 32; k++) lines[k] = 0x500040 + 2048 * (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 32), 32, "corr hash: 32 lines 128 KiB apart get 32 indices");
+  for (int k = 0; k < 512; k++) lines[k] = 0x500040 + 2048 * (uint64_t)(k / 16) + (uint64_t)(k % 16);
+  expect_value((uint64_t)corr_distinct(lines, 512), 512, "corr hash: 32 nodes of 16 lines, 128 KiB apart, get 512 indices");
+#endif
 }
 
 // P and M share an index with different tags, N shares P's index and tag
 static void test_corr_same_index(void) {
-  uint64_t p = 0x600123, mline = 0x601163, n = 0x1600122, y = 0x700000;
+  uint64_t p = 0x600123, mline = corr_alias(p, 12), n = corr_alias(p, 24), y = 0x700000;
   expect_value(corr_index(mline), corr_index(p), "same index: M aliases P");
   expect(corr_tag(mline) != corr_tag(p), "same index: M and P differ in tag");
   expect_value(corr_index(n), corr_index(p), "same index: N aliases P");
@@ -2138,6 +2167,153 @@ static void test_epoch_registers(void) {
   expect_value(data, 40, "epoch: register value in b + 9");
 }
 
+// SAMPLE WINDOW
+// Below the 32 samples of reset an engine keeps its counts, and the epoch that
+// brings I to 32 judges them all
+static void test_sample_window(void) {
+  static const struct {
+    int issues;
+    int late_merges;
+    uint32_t registers[4];
+    uint32_t levels;
+    const char *name;
+  } epochs[] = {
+      {20, 2, {20, 2, 2, 3}, 0x2222, "window: 20 issued are not judged"},
+      {20, 0, {40, 2, 2, 3}, 0x2221, "window: carried counts are judged"},
+      {10, 0, {10, 0, 0, 0}, 0x2221, "window: counts restart after a sampled judgement"},
+      {10, 4, {20, 4, 4, 0}, 0x2221, "window: counts carry again"},
+  };
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  for (int i = 0; i < 3; i++) {
+    apf_model_feedback(3, 0x77, 0, 0, 0);
+    end_cycle();
+  }
+  for (unsigned k = 0; k < sizeof epochs / sizeof epochs[0]; k++) {
+    run_epoch(epochs[k].issues, 0, epochs[k].late_merges, 0, 0);
+    idle(16);
+    for (uint32_t r = 0; r < 4; r++) {
+      char name[96];
+      snprintf(name, sizeof name, "%s: register 0x%03x", epochs[k].name, 0x400 + 4 * r);
+      expect_read(0x400 + 4 * r, epochs[k].registers[r], name);
+    }
+    expect_read(0x014, epochs[k].levels, epochs[k].name);
+  }
+
+  // Flush and counter clear keep the carried counts, reset clears them
+  write_cycle(0x00C, 0x3);
+  run_epoch(12, 0, 0, 0, 0);
+  idle(16);
+  expect_read(0x400, 32, "window: flush and counter clear keep the carry");
+  expect_read(0x014, 0x2220, "window: carried 32 issued step down");
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch(12, 0, 0, 0, 0);
+  idle(16);
+  expect_read(0x400, 12, "window: reset clears the carry");
+}
+
+// TABLE SIZES
+// Written against the size macros, so they hold at either configuration
+static int error_has(const char *text) { return strstr(apf_model_last_error(), text) != NULL; }
+
+static void test_table_sizes(void) {
+  // Recent-line filter
+  start(0);
+  for (uint64_t i = 0; i <= RECENT_LINES; i++) touch(0x40, 0x700000 + i, 0);
+  touch(0x40, 0x700001, 0);
+  touch(0x40, 0x700000, 0);
+  settle();
+  expect_value(apf_model_counter(APF_CNT_FILTERED), 1, "sizes: the recent-line filter keeps its last lines");
+
+  // Stride sets and ways, h = pc[17:2] for a short PC
+  start(0);
+  for (uint32_t k = 0; k <= STRIDE_WAYS; k++) touch(4 * (1 + k * STRIDE_SETS), 0x710000 + 64 * (uint64_t)k, 0);
+  int valid = 0;
+  int first = 0;
+  for (int w = 0; w < STRIDE_WAYS; w++) {
+    valid += m.table[1][w].valid;
+    if (m.table[1][w].valid && m.table[1][w].tag == 0) first = 1;
+    expect(!m.table[0][w].valid, "sizes: one stride set per low hash bits");
+  }
+  expect_value((uint64_t)valid, STRIDE_WAYS, "sizes: every stride way of the set taken");
+  expect(!first, "sizes: the pseudo-LRU victim is the first way filled");
+
+  // Pollution filter, hash bit 11 lies above the index of a smaller filter
+  start(0);
+  apf_model_feedback(0, 0x123, 0, 1, 0x720000);
+  end_cycle();
+  apf_model_train(0, 0x40, (0x720000ull ^ 0x800) << 6, 1, 0);
+  end_cycle();
+  settle();
+  expect_value(apf_model_counter(APF_CNT_POLLUTION_HIT), POLLUTION_BITS < 4096 ? 1 : 0,
+               "sizes: the pollution filter takes the low hash bits");
+
+  // Stream trackers, one 4 KiB page each
+  start(0);
+  for (uint64_t k = 0; k <= STREAM_TRACKERS; k++) touch(0x800 + 4 * k, 0x740000 + 64 * k, 1);
+  idle(8);
+  valid = 0;
+  first = 0;
+  for (int i = 0; i < STREAM_TRACKERS; i++) {
+    valid += m.tracker[i].valid;
+    if (m.tracker[i].valid && m.tracker[i].region == 0x740000 >> 6) first = 1;
+  }
+  expect_value((uint64_t)valid, STREAM_TRACKERS, "sizes: every tracker taken");
+  expect(!first, "sizes: the least recently used tracker is replaced");
+
+  // Recent-issue filter, with each request filled in the next cycle
+  start(0);
+  for (uint64_t i = 0; i <= RECENT_ISSUES; i++) {
+    apf_model_issue(0x750000 + i, 0, 0, 1);
+    end_cycle();
+    apf_model_feedback(0, 0x750000 + i, 0, 0, 0);
+    end_cycle();
+  }
+  apf_model_issue(0x750001, 0, 0, 1);
+  expect(error_has("issued lines"), "sizes: the second line is still in the recent-issue filter");
+  end_cycle();
+  apf_model_issue(0x750000, 0, 0, 1);
+  expect(!error_has("issued lines"), "sizes: the first line has left the recent-issue filter");
+  end_cycle();
+
+  // In-flight entries bound the outstanding count under the cap of 48
+  start(0);
+  for (uint64_t i = 0; i < INFLIGHT_ENTRIES; i++) {
+    apf_model_issue(0x760000 + i, 0, 0, 1);
+    expect(!error_has("in flight,"), "sizes: a request below the in-flight limit");
+    end_cycle();
+  }
+  apf_model_issue(0x760000 + INFLIGHT_ENTRIES, 0, 0, 1);
+  expect(error_has("in flight,"), "sizes: no request past the in-flight entries");
+  end_cycle();
+
+  // Each sweep takes one cycle per entry
+  start(0);
+  idle(CORR_SWEEP_CYCLES - 12);
+  expect_read(0x010, SWEEP_BIT, "sizes: the correlation sweep runs");
+  idle(20);
+  expect_read(0x010, 0, "sizes: the sweeps end after one cycle per entry");
+
+  // Correlation history, at its own depth and one beyond
+  for (int extra = 0; extra <= (CORR_HISTORY < 64); extra++) {
+    int distance = CORR_HISTORY + extra;
+    start_after_sweep(CORR_ONLY, 1);
+    corr_row(0x10200u | (uint32_t)distance);
+    for (int i = 0; i <= distance; i++) {
+      touch(PC_P, CORR_BASE + 0x100 + (uint64_t)i, 1);
+      idle(2);
+    }
+    corr_forget();
+    touch(PC_P, CORR_BASE + 0x100, 1);
+    idle(CORR_WAIT);
+    expect_value((uint64_t)outstanding(), extra ? 0 : 1,
+                 extra ? "sizes: a distance beyond the history does not train" : "sizes: the deepest history line trains");
+  }
+}
+
 // THROUGHPUT
 static void test_speed(void) {
   start(0);
@@ -2163,57 +2339,61 @@ static void test_speed(void) {
 }
 
 int main(void) {
+  // Checks skipped at the reduced sizes depend on the full tables, as noted
+  // on each, and the table-size checks cover the reduced tables instead.
   test_reset_values();
   test_apb_errors();
   test_stride_trigger();
-  test_stride_region();
+  if (FULL_SIZES) test_stride_region();  // more requests in flight than 8 entries hold
   test_stride_subline();
-  test_stride_plru();
+  if (FULL_SIZES) test_stride_plru();  // eight ways, two in the reduced table
   test_issue_rules();
   test_counters();
   test_counter_preload();
   test_flush();
   test_refetch();
-  test_status();
-  test_status_relaxed();
+  if (FULL_SIZES) test_status();  // sweep bit read past the 64-cycle sweep
+  if (FULL_SIZES) test_status_relaxed();  // sweep bit read past the 64-cycle sweep
   test_pollution();
   test_levels();
   test_generation();
   test_level0_sampling();
   {
-    test_stream_ascending();
+    if (FULL_SIZES) test_stream_ascending();  // bursts longer than 8 in-flight entries
     test_stream_descending();
     test_stream_window();
-    test_stream_trackers();
-    test_stream_distance();
+    if (FULL_SIZES) test_stream_trackers();  // 32 trackers
+    if (FULL_SIZES) test_stream_distance();  // bursts longer than 8 in-flight entries
     test_stream_interleaved();
-    test_stream_page_size();
-    test_stream_intake();
+    if (FULL_SIZES) test_stream_page_size();  // bursts longer than 8 in-flight entries
+    if (FULL_SIZES) test_stream_intake();  // 8-entry intake FIFO
     test_stream_settings();
-    test_stream_with_stride();
+    if (FULL_SIZES) test_stream_with_stride();  // 8 in-flight and recent-issue entries
     test_stream_sampling();
   }
   test_stream_exit();
   test_covered();
-  test_spatial_replay();
-  test_spatial_confirm();
-  test_spatial_buffer();
-  test_spatial_pairs();
-  test_spatial_apply();
-  test_spatial_due_sampling();
+  if (FULL_SIZES) test_spatial_replay();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_confirm();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_buffer();  // 4-entry write buffer and 64 generations
+  if (FULL_SIZES) test_spatial_pairs();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_apply();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_spatial_due_sampling();  // 64 fillers, whose writes alias in 64 pattern entries
   test_corr_hash();
-  test_corr_distance();
+  if (FULL_SIZES) test_corr_distance();  // distance 64, beyond the 8-line history
   test_corr_same_index();
-  test_corr_exit();
+  if (FULL_SIZES) test_corr_exit();  // distance 64, and lines 64 apart share an entry
   test_corr_due();
-  test_corr_due_sampling();
-  test_sweep();
-  test_covered_footprint();
-  test_covered_intake();
-  test_covered_region();
-  test_disable();
-  test_event_cycles();
+  if (FULL_SIZES) test_corr_due_sampling();  // lines 256 apart share one of 64 successor entries
+  if (FULL_SIZES) test_sweep();  // sweeps of 2,048 and 4,096 cycles
+  if (FULL_SIZES) test_covered_footprint();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_covered_intake();  // 8-entry intake FIFO
+  if (FULL_SIZES) test_covered_region();  // loop lines 4 KiB apart share one of 64 successor entries
+  if (FULL_SIZES) test_disable();  // 64 fillers, whose writes alias in 64 pattern entries
+  if (FULL_SIZES) test_event_cycles();  // 8-entry intake FIFO and 4-entry write buffer
   test_epoch_registers();
+  test_sample_window();
+  test_table_sizes();
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;

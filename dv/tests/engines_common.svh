@@ -1,11 +1,11 @@
 // REGISTERS
 localparam int unsigned EngSweepBit = 8;  // STATUS, table sweep running
 localparam int unsigned EngPatternDropCounter = 'h31C;
-localparam int SpatialSweepCycles = 2048;
-localparam int CorrSweepCycles = 4096;
-localparam int CorrHistoryDepth = 64;
-localparam int RecentIssueDepth = 64;
-localparam int RecentLineDepth = 32;
+localparam int SpatialSweepCycles = DefaultCfg.PatternEntries;  // one entry a cycle
+localparam int CorrSweepCycles = DefaultCfg.CorrEntries;
+localparam int CorrHistoryDepth = DefaultCfg.CorrHistory;
+localparam int RecentIssueDepth = DefaultCfg.RecentEntries;
+localparam int RecentLineDepth = DefaultCfg.FilterEntries;
 
 // PORT MONITOR
 // Sampled at the falling edge, so a record carries the rising edge that ends its cycle.
@@ -202,13 +202,25 @@ corr_entry_t      corr_table[int];
 logic [LineW-1:0] corr_history[$];  // newest first
 logic [LineW-1:0] corr_recent[$];  // recent-issue filter, oldest first
 
-// Correlation index, the middle term rotated by six bits
+// Correlation index, the line's remainder modulo x^12 + x^6 + x^4 + x + 1
 function automatic logic [11:0] corr_index(input logic [LineW-1:0] line);
-  return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+  logic [12:0] power = 13'h1;
+  logic [11:0] index = '0;
+  for (int b = 0; b < LineW; b++) begin
+    if (line[b]) index ^= power[11:0];
+    power = power << 1;
+    if (power[12]) power = {1'b0, power[11:0] ^ 12'h053};
+  end
+  return index;
 endfunction
 
 function automatic logic [11:0] corr_tag(input logic [LineW-1:0] line);
   return line[23:12];
+endfunction
+
+// A table smaller than 4,096 entries takes the low bits of the index
+function automatic int corr_slot(input logic [LineW-1:0] line);
+  return int'(corr_index(line)) % int'(DefaultCfg.CorrEntries);
 endfunction
 
 function automatic void corr_ref_clear();
@@ -220,7 +232,7 @@ endfunction
 function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int distance,
                                        input int degree, output logic [LineW-1:0] cands[$]);
   corr_entry_t entry;
-  int index = int'(corr_index(line));
+  int index = corr_slot(line);
 
   // predict
   cands.delete();
@@ -235,7 +247,7 @@ function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int d
   // train
   if (corr_history.size() >= distance) begin
     logic [LineW-1:0] previous = corr_history[distance-1];
-    int slot = int'(corr_index(previous));
+    int slot = corr_slot(previous);
     if (corr_table.exists(slot) && corr_table[slot].valid &&
         corr_table[slot].tag == corr_tag(previous)) begin
       entry = corr_table[slot];
