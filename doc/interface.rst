@@ -718,10 +718,9 @@ Reduced configuration
 
 The block can also be built with smaller tables, for a layout run of the whole
 block and a short smoke run of the testbench. A build that defines
-``APF_SMALL`` takes the reduced sizes in every unit. The targets of this
-specification, the 575 MHz clock and every measured figure among them, are
-stated for the full configuration, and a reduced build is not measured against
-them.
+``APF_SMALL`` takes the reduced sizes in every unit. The targets, the 575 MHz
+clock among them, are stated for the full configuration, and a reduced build is
+not measured against them.
 
 The ports, the register map and every register's reset value and range are the
 same in both builds, and ``HWCFG`` does not tell them apart. Wherever the
