@@ -6,19 +6,15 @@ SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 # SOURCES
-# The reduced build leaves out APF_ASAP7, so every table is the RAM wrapper's
-# behavioral model and is built from flops.
+# At the reduced sizes the RAM wrapper builds both tables from flops.
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v -e '^\s*$$' -e '^\s*//' $(REPO_DIR)/rtl/apf.f))
 export SDC_FILE = $(SYN_DIR)/pnr.sdc
-export VERILOG_DEFINES = -DAPF_SMALL
+export VERILOG_DEFINES = -DAPF_ASAP7 -DAPF_SMALL
 
 # SYNTHESIS
-# The reduced successor table (64 entries of 106 bits) is the largest array
-# and stays in flops, so the flow's inferred-memory limit is raised to hold it.
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
-export SYNTH_MEMORY_MAX_BITS = 8192
 
 # CORNERS
 export CORNER = WC
