@@ -87,23 +87,37 @@ synth:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl RUN_LOG_NAME_STEM=1_3_timing_wc
 
 # PLACE AND ROUTE (reduced build)
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=4
-PNR_RUN := asap7/apf_small/base
+# The whole reduced build is past the cell count that one layout run can take here, so
+# each unit is placed and routed on its own from syn/pnr.mk and syn/pnr.sdc. UNIT picks
+# one (make pnr UNIT=stride), and without it every unit runs in turn.
+PNR_UNITS := train stride stream spatial corr issue feedback regs
+UNIT ?=
+NUM_CORES ?= 4
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(1) \
+  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1) NUM_CORES=$(NUM_CORES)
+PNR_RUN = asap7/apf_$(1)/base
 
-.PHONY: pnr gate gate-rtl
-pnr:
-	$(PNR_FLOW) finish
-	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_summary
-	python3 syn/pnr_summary.py --reports $(BUILD)/pnr/reports/$(PNR_RUN) --logs $(BUILD)/pnr/logs/$(PNR_RUN)
+.PHONY: pnr gate gate-rtl $(PNR_UNITS:%=pnr-%)
+pnr: $(if $(strip $(UNIT)),pnr-$(UNIT),$(PNR_UNITS:%=pnr-%))
+
+# Unit runs go one after another, because each one takes most of the memory.
+.NOTPARALLEL: pnr
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	$(call PNR_FLOW,$*) finish
+	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_summary
+	python3 syn/pnr_summary.py --reports $(BUILD)/pnr/$*/reports/$(call PNR_RUN,$*) \
+	  --logs $(BUILD)/pnr/$*/logs/$(call PNR_RUN,$*)
 
 # GATE-LEVEL CHECK
-# GATE_STAGE=final runs the routed netlist instead of the synthesized one.
+# The testbench drives the top level, so it runs on the synthesized netlist of the whole
+# reduced build. Only units are routed, which leaves no routed netlist for it.
 GATE_STAGE ?= synth
-GATE_NETLIST = $(BUILD)/pnr/results/$(PNR_RUN)/$(if $(filter final,$(GATE_STAGE)),6_final.v,1_2_yosys.v)
+GATE_NETLIST = $(BUILD)/pnr/top/results/$(call PNR_RUN,top)/1_2_yosys.v
 ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
 gate:
+	@test "$(GATE_STAGE)" = synth || { echo "gate: no routed top-level netlist for GATE_STAGE=$(GATE_STAGE)"; exit 1; }
+	$(call PNR_FLOW,top) synth
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
 	@test -n "$(ASAP7_MODELS)" || { echo "gate: no ASAP7 cell models"; exit 1; }
 	@mkdir -p $(BUILD)/gate

@@ -1,6 +1,12 @@
+# UNIT
+# The layout runs one unit at a time (apf_<UNIT>), and UNIT=top synthesizes the whole
+# reduced build for the gate-level check.
+ifeq ($(strip $(UNIT)),)
+$(error pnr.mk: UNIT is not set)
+endif
 export PLATFORM = asap7
-export DESIGN_NAME = apf_top
-export DESIGN_NICKNAME = apf_small
+export DESIGN_NAME = apf_$(UNIT)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))

@@ -1,4 +1,4 @@
-current_design apf_top
+current_design $::env(DESIGN_NAME)
 
 # CLOCK
 set clk_period 1739
