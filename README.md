@@ -156,12 +156,15 @@ corner, or a missing report. The runs so far gave:
 |---|---|---|---|---|---|---|---|---|
 | apf_issue | 8,726 | 10,045 of 10,045 | 0 | +303.1 ps | +16.6 ps | +754.3 ps | +35.5 ps | 42 min |
 | apf_stride | 23,542 | 24,144 of 24,144 | 0 | +107.5 ps | +33.6 ps | +779.3 ps | +28.3 ps | 68 min |
+| apf_feedback | 24,000 | 25,902 of 25,902 | 0 | +208.2 ps | +33.8 ps | +933.4 ps | +26.3 ps | 32 min |
 
-Both ran at once with three cores each, at 40% core utilization and a
-placement density of 0.55, and met every check on the first run. Detailed
-routing took most of each run and peaked at about 8 GB.
+Every run used 40% core utilization and a placement density of 0.55 and met
+every check on the first attempt. `apf_issue` and `apf_stride` ran at the
+same time with three cores each, and `apf_feedback` ran afterwards with four.
+Detailed routing took most of each run and peaked at about 8 GB.
 
-The other six units have not been through `make pnr`.
+The other five units (`apf_train`, `apf_stream`, `apf_spatial`, `apf_corr`
+and `apf_regs`) have not been through `make pnr`.
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build (`UNIT=top`, synthesis only). The
@@ -210,8 +213,8 @@ Each line is a known gap of this version and its reason.
 - The formal proofs run at sizes of 2 (filter, pending queue, in-flight
   table, recent-issue filter, burst FIFO). The engines' own region
   arithmetic is left to simulation.
-- Only `apf_issue` and `apf_stride` have been placed and routed. The other
-  six units have not been through `make pnr`.
+- Only `apf_issue`, `apf_stride` and `apf_feedback` have been placed and
+  routed. The other five units have not been through `make pnr`.
 - A clean `.ci/run` took 53 minutes on this 8-core machine (lint 13 s,
   elab 27 s, formal 29 s, tests 24 minutes, mutants 16, coverage 12). The
   requirements aim at half an hour.
