@@ -4,13 +4,14 @@ task automatic test_reset_mid_traffic();
   logic err;
   longint demand_before;
   logic first_pready;
+  int held_target = DefaultCfg.InflightEntries < 12 ? DefaultCfg.InflightEntries : 12;
 
   l2.memory_latency = 150;
   l2.discard_stale = rng.chance(500);
   $display("stale fill dones are %s", l2.discard_stale ? "discarded" : "sent");
 
   direct_sweep(pc, 52'h0_0890_0000, 64, 400, 1, 2);
-  while (l2.held_total < 12) @(negedge clk);
+  while (l2.held_total < held_target) @(negedge clk);
 
   // assert reset between clock edges while prefetches are in flight
   @(negedge clk);
