@@ -109,8 +109,9 @@ discarded.
 
 The model checks its own side of the contract (one fill done per taken
 request, at most one usage event per prefetch, ready low while stale
-prefetches remain) and fails the test when the block has more than 48
-prefetches outstanding. Injected fill dones are never sent for a line the L2
+prefetches remain) and fails the test when the block has more
+prefetches outstanding than its in-flight table holds (48, or 8 in a reduced
+build). Injected fill dones are never sent for a line the L2
 holds at that cycle, so they cannot free an entry of a request still in the
 L2.
 
@@ -566,6 +567,27 @@ not listed there, and it reports a listed test that passed.
 To debug one run, call the binary with the plusargs from the first line of its
 log and add ``+port_log``, which prints every training access, issue request,
 feedback event, APB transfer, mesh load change and reset with its cycle.
+
+Reduced build
+-------------
+
+``make smoke-small`` builds the testbench with ``+define+APF_SMALL`` into
+``build/sim_small``, so the block and the sizes that the testbench takes from
+``DefaultCfg`` follow ``SmallCfg``. The reference model is compiled with
+``-DAPF_SMALL`` and takes the reduced sizes from its own header. Before the
+first cycle every run compares the model's table sizes with ``DefaultCfg`` and
+fails on the first difference, in both builds. The target then runs
+``dv/tests/list_small.txt`` against ``dv/tests/known_failing_small.txt``, and
+``make test`` depends on it. The list covers the registers (``apb_errors``,
+``regs_counter_clear``), reset (``reset_mid_traffic``, ``reset_feedback``),
+flush, stalls, tokens and timeouts (``flush_clear``, ``stall_long``,
+``fill_done_spurious``, ``dr1_timeout``), the cap and the level rows
+(``ranges``), feedback (``adaptive_two``) and every engine (``latency6``, and
+``rev_record_copy`` for stride, stream and spatial, ``corr_off`` and
+``corr_degree`` for correlation at distances of 8 or less). We leave out the
+tests that fill a full-size table, and the exact-mode tests whose requests
+would reach 8 in flight, because exact mode at the reduced size holds only
+below that count. The build and the run take about 4 minutes at ``JOBS=2``.
 
 Formal proofs
 -------------
