@@ -41,6 +41,7 @@ module apf_corr
   localparam int unsigned History = Cfg.CorrHistory;
   localparam int unsigned SlotW = $clog2(History);
   localparam int unsigned FillW = $clog2(History + 1);
+  localparam int unsigned FillCompareW = (FillW > DistW) ? FillW : DistW;
   localparam int unsigned SampleW = (1 << SampleShiftW) - 1;
   localparam int unsigned TagLow = 12;
 
@@ -84,9 +85,7 @@ module apf_corr
 
   // FUNCTIONS
   function automatic key_t key_of(input logic [LineW-1:0] line);
-    logic [CorrHashW-1:0] hash;
-    hash = corr_hash(line);
-    return '{index: hash[IndexW-1:0], tag: line[TagLow+CorrTagW-1:TagLow]};
+    return '{index: IndexW'(corr_hash(line)), tag: line[TagLow+CorrTagW-1:TagLow]};
   endfunction
 
   function automatic entry_t trained(input entry_t stored, input logic [CorrTagW-1:0] tag,
@@ -170,7 +169,8 @@ module apf_corr
     work_s0.access.sampled = engine.adaptive && (level == '0);
     work_s0.access.level0_shift = settings_i.level0_shift;
     slot = newest_q - SlotW'(row.distance - 1'b1);
-    work_s0.train = {1'b0, filled_q} >= (FillW + 1)'(row.distance);
+    // A distance longer than the history never trains, so the compare keeps every distance bit.
+    work_s0.train = FillCompareW'(filled_q) >= FillCompareW'(row.distance);
     work_s0.past = history_q[slot];
     work_s0.same = work_s0.past.index == work_s0.access.key.index;
   end
