@@ -22,7 +22,8 @@ sim-build: $(SIM_BIN)
 # The reference model is C11, so it is built by gcc into a library instead of by Verilator's C++ rules.
 # Verilator cannot split the initial process that holds every test, and gcc spends minutes on that
 # one file above -O0. A fast class larger than SIM_TB_SIZE is such a process, so it is compiled at
-# SIM_TB_OPT with the run-once construction code, and the design at SIM_OPT.
+# SIM_TB_OPT with the run-once construction code, and the design at SIM_OPT. Verilator's gate pass
+# takes four of the five minutes of verilation here and the runs are no faster for it, so it is off.
 $(SIM_BIN): $(SIM_DEPS) $(SIM_EXTRA_DEPS)
 	@mkdir -p $(SIM_DIR)/c
 	rm -rf $(SIM_DIR)/c/*.o $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/obj
@@ -31,7 +32,7 @@ $(SIM_BIN): $(SIM_DEPS) $(SIM_EXTRA_DEPS)
 	    -o $(SIM_DIR)/c/$$(basename $$source .c).o || exit 1; \
 	done
 	ar rcs $(SIM_DIR)/libapf_dpi.a $(SIM_DIR)/c/*.o
-	$(VERILATOR) --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+	$(VERILATOR) --cc --exe --main --timing --assert --x-initial unique --x-assign unique -fno-gate \
 	  -Wno-fatal -Wno-lint -Wno-style -Idv/tb -Idv/tests -Idv/model $(SIM_DEFINES) \
 	  -LDFLAGS "$(abspath $(SIM_DIR)/libapf_dpi.a) -lz" $(SIM_RTL) $(SIM_TB) $(SIM_EXTRA) \
 	  --top-module apf_tb_top -Mdir $(SIM_DIR)/obj -o Vapf_tb_top \
