@@ -8,7 +8,7 @@ FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
-.PHONY: ci lint elab test unit model-test mutants traces clean formal
+.PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal
 
 ci: lint elab formal test mutants coverage
 
@@ -24,9 +24,15 @@ elab:
 	yosys -q -l $(BUILD)/elab.log -p "read_liberty -lib $(MACRO_LIBS); script syn/elab.ys"
 
 # TESTS
-# The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test unit sim-build
-	$(RUN_TESTS)
+# The top-level tests run last so that the summary line of run_tests.py ends the output. The
+# performance runs, the longest, start first, because one of them sets the length of the stage.
+test: model-test unit top-tests
+
+top-tests: sim-build
+	awk '{ sub(/#.*/, "") } !NF { next } $$1 ~ /^perf_/ { long = long $$0 "\n"; next } \
+	  { short = short $$0 "\n" } END { printf "%s%s", long, short }' dv/tests/list.txt > $(SIM_DIR)/list.txt
+	python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list $(SIM_DIR)/list.txt \
+	  --known dv/tests/known_failing.txt --logs $(SIM_DIR)/logs --jobs $(SIM_JOBS)
 
 model-test:
 	@mkdir -p $(BUILD)/model
@@ -56,7 +62,8 @@ formal:
 	bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
 # MUTANTS
-mutants:
+# The rows' tests must pass on the unchanged design, on the testbenches that `make test` builds
+mutants: sim-build $(UNIT_TESTS:%=$(BUILD)/unit/%/sim)
 	bash dv/mutants/run.sh
 
 # TRACES (outside CI: needs the RISC-V toolchain, unicorn and pyelftools)
