@@ -587,7 +587,7 @@ flush, stalls, tokens and timeouts (``flush_clear``, ``stall_long``,
 ``corr_degree`` for correlation at distances of 8 or less). We leave out the
 tests that fill a full-size table, and the exact-mode tests whose requests
 would reach 8 in flight, because exact mode at the reduced size holds only
-below that count. The build and the run take about 4 minutes at ``JOBS=2``.
+below that count. The build and the run take about 3 minutes at ``JOBS=2``.
 
 Formal proofs
 -------------
