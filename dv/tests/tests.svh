@@ -89,6 +89,7 @@
 `include "rev_epoch_read.svh"
 `include "rev_disable_midop.svh"
 `include "rev_buffer_rate.svh"
+`include "rev_corr_straddle.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -180,6 +181,7 @@ task automatic run_test(input string name);
     "rev_epoch_read": test_rev_epoch_read();
     "rev_disable_midop": test_rev_disable_midop();
     "rev_buffer_rate": test_rev_buffer_rate();
+    "rev_corr_straddle": test_rev_corr_straddle();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
