@@ -42,7 +42,7 @@ module apf_burst_formal
   end
 
   apf_burst #(
-      .Depth    (SmallCfg.BurstDepth),
+      .Depth    (FormalCfg.BurstDepth),
       .NumWrites(2)
   ) u_burst (
       .clk_i       (clk_i),
@@ -61,7 +61,7 @@ module apf_burst_formal
   );
 
   apf_spatial_burst #(
-      .Depth(SmallCfg.BurstDepth)
+      .Depth(FormalCfg.BurstDepth)
   ) u_spatial_burst (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),

@@ -50,7 +50,7 @@ module apf_feedback_formal
   end
 
   apf_feedback #(
-      .Cfg(apf_formal_pkg::SmallCfg)
+      .Cfg(apf_formal_pkg::FormalCfg)
   ) u_feedback (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),

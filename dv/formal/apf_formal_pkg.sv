@@ -2,7 +2,7 @@
 package apf_formal_pkg;
   import apf_pkg::*;
 
-  localparam cfg_t SmallCfg = '{
+  localparam cfg_t FormalCfg = '{
       FilterEntries: 2,
       IntakeDepth: 2,
       BurstDepth: 2,

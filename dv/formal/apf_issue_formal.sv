@@ -30,7 +30,7 @@ module apf_issue_formal
   end
 
   apf_issue #(
-      .Cfg(SmallCfg)
+      .Cfg(FormalCfg)
   ) u_issue (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

@@ -26,7 +26,7 @@ module apf_train_formal
   end
 
   apf_train #(
-      .Cfg(SmallCfg)
+      .Cfg(FormalCfg)
   ) u_train (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
