@@ -469,10 +469,22 @@ exclusive or of ``r(b)`` = x^b mod P over every set bit ``b`` of the line::
     tag(L)   = L[23:12]
 
 P is primitive and x does not divide it, so any 12 consecutive line bits map
-one to one onto the 4,096 entries. Nodes placed a power of two apart (a column
-walk at any power-of-two pitch, or a list laid out to share L2 sets) therefore
-spread over the whole table instead of piling onto a few hundred entries. A table with fewer entries is indexed by
-the low bits of the same ``index(L)``.
+one to one onto the 4,096 entries. Up to 4,096 nodes placed a power of two
+apart (a column walk at a power-of-two pitch, or a list laid out to share L2
+sets) therefore get distinct entries when their line numbers differ only in 12
+consecutive bits, which holds when the run does not straddle a multiple of
+4,096 times the pitch. A table with fewer entries is indexed by the low bits of
+the same ``index(L)``.
+
+A run that straddles such a multiple carries into the higher line bits. The
+index is linear, so every node past the boundary has its index changed by one
+fixed value, and the two halves of the run can share entries. For example a
+2,048-line pool from ``0x007F0000`` to ``0x0080FFFF`` straddles 8 MiB, and its
+2,048 nodes share 1,024 entries. Every linear 12-bit index has such
+boundaries. With this polynomial a 2,048-line pool centred on the boundary
+loses half its entries at odd multiples of 8 MiB, 256 MiB, 512 MiB, 1 GiB,
+2 GiB, 32 GiB, 1 TiB, 2 TiB, 4 TiB and 128 TiB. A pool placed off centre
+loses fewer, and can also lose some entries at other multiples of 256 KiB.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
 ``succ1`` with its own valid bit (the previous different successor). A
@@ -595,10 +607,15 @@ stays high with the request stable until the L2 takes it. Pending entries that
 reach the queue age limit are dropped and counted in the queue age-outs.
 
 LLC sampling: when the LLC sampling field ``n`` is not zero, one in ``2^n``
-LLC-only requests loaded into the output register is sent as an L2 fill
-instead. A counter of LLC-only loads, cleared by reset and by flush, selects
-the load whose count is zero modulo ``2^n``. This keeps samples flowing to the
-feedback controller from an engine whose level fills only the LLC.
+LLC-only requests of each engine loaded into the output register is sent as
+an L2 fill instead. Every engine has its own counter of LLC-only loads,
+cleared by reset and by flush. A load whose candidate fills the LLC only is
+sent as an L2 fill when its source engine's counter is zero modulo ``2^n``
+before the load, and the load then advances that counter by one. Loads of
+other engines and loads that ask for an L2 fill leave it as it is. This keeps
+samples flowing to the feedback controller from every engine whose level fills
+only the LLC. A shared counter would not, because two engines that alternate
+under round robin would leave every count zero modulo ``2^n`` to the same one.
 
 Fill done looks the line up among the in-flight entries whose request the L2
 has taken. A hit frees the entry and returns its token. A miss is ignored and
@@ -656,8 +673,29 @@ the rules below). After an epoch end at which it was not sampled it keeps
 them, and the next epoch adds its events to them. We carry the counts because
 an engine that issues fewer than ``S`` requests every epoch would otherwise
 never be judged. The carry depends only on ``I`` and ``S``, so it applies to
-static engines as well. Only reset clears the counts. A flush and the
+static engines as well.
+
+The counts of an engine also restart at zero when a ``CTRL`` write turns the
+engine on (its own enable and the global enable both set after the write and
+not both set before it) or changes its mode between static and adaptive.
+Without this, counts carried over a long disabled spell or from the other mode
+could decide the next judgement. For a write whose access phase is in cycle
+``t``, the restart comes before the events of cycle ``t``:
+
+* issue and feedback events of cycle ``t`` and later count for the engine, and
+  those of earlier cycles are discarded;
+* when ``t`` is a boundary cycle, the ending epoch judges the engine on the
+  events of cycle ``t`` alone, in the mode that the write set;
+* a write that only turns the engine off, or leaves its enable and mode as
+  they were, restarts nothing, and neither does a write that gets ``PSLVERR``.
+
+Apart from these restarts only reset clears the counts. A flush and the
 clear-counters command leave them as they are.
+
+``U`` counts first-use and late-merge events when they arrive, and nothing
+matches them to the requests counted in ``I``. A line issued before a restart,
+or in an earlier epoch than its first use, therefore adds to ``U`` without
+adding to ``I``, so ``U`` can exceed ``I``.
 
 Pollution filter: 4,096 bits indexed by a 12-bit hash of the line::
 
@@ -694,6 +732,11 @@ lateness, ``Tp`` pollution, ``S`` minimum samples)::
 Useless counts do not enter the rules. An evicted unused line already counts
 against accuracy, because it was issued and never became useful, and counting
 it again would punish an engine twice for one line.
+
+An engine whose every candidate fills the LLC only (its row's L2-fill bit is
+clear, or the L2-fill threshold is above every confidence it gives) counts
+``I`` only through LLC sampling. With LLC sampling off (``n`` = 0) its ``I``
+stays 0, so it is never sampled and only the mesh ceiling can move its level.
 
 A level moves at most one step an epoch and stays within 0 to 4. An engine at
 level 0 that is accurate climbs even when it is not late, because at level 0
