@@ -124,6 +124,29 @@ module apf_feedback
       .hit_o        (pollution_hit)
   );
 
+  // ENGINE RESTARTS
+  // A CTRL write that turns an engine on or changes its mode restarts its counts. The settings
+  // show the write one cycle after its access phase, and the flag waits one more cycle to meet
+  // the issue and feedback events of the write's own cycle, which count after the restart.
+  logic [NumEngines-1:0] enable_q;
+  logic [NumEngines-1:0] adaptive_mode_q;
+  logic [NumEngines-1:0] restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= EnginesOnAtReset;
+      adaptive_mode_q <= '1;
+      restart_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEngines; e++) begin
+        enable_q[e] <= settings_i.engine[e].enable;
+        adaptive_mode_q[e] <= settings_i.engine[e].adaptive;
+        restart_q[e] <= (settings_i.engine[e].enable && !enable_q[e]) ||
+            settings_i.engine[e].adaptive != adaptive_mode_q[e];
+      end
+    end
+  end
+
   // COUNT STAGE INPUTS
   logic count_end_q;
   logic [NumLanes-1:0] count_miss_q;
@@ -281,6 +304,10 @@ module apf_feedback
       count_t useful_total;
       count_t late_total;
       count_t useless_total;
+      count_t issued_base;
+      count_t useful_base;
+      count_t late_base;
+      count_t useless_base;
       logic   reached;  // the ending epoch's counts hold enough samples
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,10 +324,16 @@ module apf_feedback
         end
       end
 
-      assign issued_total = add_saturate(issued_q, LaneCountW'(issued_step_q));
-      assign useful_total = add_saturate(useful_q, LaneCountW'(useful_step_q));
-      assign late_total = add_saturate(late_q, LaneCountW'(late_step_q));
-      assign useless_total = add_saturate(useless_q, LaneCountW'(useless_step_q));
+      // A restart drops the stored counts but keeps the step of its own cycle
+      assign issued_base = restart_q[e] ? '0 : issued_q;
+      assign useful_base = restart_q[e] ? '0 : useful_q;
+      assign late_base = restart_q[e] ? '0 : late_q;
+      assign useless_base = restart_q[e] ? '0 : useless_q;
+
+      assign issued_total = add_saturate(issued_base, LaneCountW'(issued_step_q));
+      assign useful_total = add_saturate(useful_base, LaneCountW'(useful_step_q));
+      assign late_total = add_saturate(late_base, LaneCountW'(late_step_q));
+      assign useless_total = add_saturate(useless_base, LaneCountW'(useless_step_q));
       assign reached = issued_total >= EpochCountW'(min_samples_q);
 
       // An engine that was not sampled keeps its counts into the next epoch, because one that
@@ -533,9 +566,17 @@ module apf_feedback
       // Saturated counts stay at the top, so no count of an engine that was not sampled drops.
       a_counts_carry :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       count_end_q && !g_engine[e].g_present.reached |=>
+                       count_end_q && !g_engine[e].g_present.reached && !restart_q[e] |=>
                        counts.issued >= counts_q.issued && counts.useful >= counts_q.useful &&
                        counts.late >= counts_q.late && counts.useless >= counts_q.useless);
+
+      // After a restart only the events of the write's cycle remain
+      a_counts_restart_on_write :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       restart_q[e] |=> counts.issued <= count_t'(1) &&
+                                        counts.useful <= count_t'(1) &&
+                                        counts.late <= count_t'(1) &&
+                                        counts.useless <= count_t'(1));
 
       a_judged_counts :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -294,8 +294,9 @@ module apf_issue
   engine_e load_source;
   fill_e load_fill_asked;
   fill_e load_fill;
-  logic [LlcCountW-1:0] llc_count_q;
+  logic [NumEngines-1:0][LlcCountW-1:0] llc_count_q;  // LLC-only loads of each engine
   logic [LlcCountW-1:0] sample_mask;
+  logic [NumEngines-1:0] sample_due;
   logic sampled;
 
   // A load pops exactly when the queue has a head, so the head valid bit
@@ -306,8 +307,17 @@ module apf_issue
   assign load_fill_asked = head_valid ? head_fill : pick_q.fill;
 
   assign sample_mask     = ~({LlcCountW{1'b1}} << settings_i.llc_sample);
-  assign sampled         = settings_i.llc_sample != '0 && (llc_count_q & sample_mask) == '0;
-  assign load_fill       = (load_fill_asked == FillLlc && !sampled) ? FillLlc : FillL2;
+
+  // Each engine's own count is compared ahead of the source select, so only a
+  // single-bit mux follows the load source.
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      sample_due[e] = (llc_count_q[e] & sample_mask) == '0;
+    end
+  end
+
+  assign sampled   = settings_i.llc_sample != '0 && sample_due[load_source];
+  assign load_fill = (load_fill_asked == FillLlc && !sampled) ? FillLlc : FillL2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,7 +325,7 @@ module apf_issue
     end else if (flush) begin
       llc_count_q <= '0;
     end else if (load && load_fill_asked == FillLlc) begin
-      llc_count_q <= llc_count_q + LlcCountW'(1);
+      llc_count_q[load_source] <= llc_count_q[load_source] + LlcCountW'(1);
     end
   end
 
@@ -458,6 +468,21 @@ module apf_issue
 
   a_pop_with_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> pop == head_valid);
+
+  // Only the load's own engine advances its LLC-sampling count
+  for (genvar e = 0; e < NumEngines; e++) begin : g_llc_checks
+    a_llc_count_own :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !flush && !(load && load_fill_asked == FillLlc && load_source == engine_e'(e))
+                     |=> $stable(
+        llc_count_q[e]
+    ));
+  end
+
+  a_llc_sample_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load && load_fill_asked == FillLlc && settings_i.llc_sample != '0 &&
+                   sample_due[load_source] |-> load_fill == FillL2);
 
   a_events_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({events_o, issue_valid_o}));

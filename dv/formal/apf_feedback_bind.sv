@@ -11,6 +11,7 @@ bind apf_feedback apf_feedback_props u_feedback_props (
       g_engine[1].g_present.reached,
       g_engine[0].g_present.reached
     }),
+    .write_restart_i(restart_q),
     .counts_i({
       g_engine[3].g_present.issued_q,
       g_engine[3].g_present.useful_q,

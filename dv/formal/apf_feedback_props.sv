@@ -9,6 +9,7 @@ module apf_feedback_props
     input logic          [NumEngines-1:0][    LevelW-1:0]             level_status_o,
     input logic                                                       count_end_i,
     input logic          [NumEngines-1:0]                             reached_i,
+    input logic          [NumEngines-1:0]                             write_restart_i,
     input epoch_engine_t [NumEngines-1:0]                             counts_i
 );
 
@@ -53,22 +54,27 @@ module apf_feedback_props
 
   // CARRIED COUNTS
   // The controller asserts count_end_i in the cycle after the epoch end, and reached_i
-  // marks an engine sampled at that end.
+  // marks an engine sampled at that end. write_restart_i marks the count cycle of a CTRL
+  // write that turned the engine on or changed its mode.
   epoch_engine_t [NumEngines-1:0] counts_q;
   logic [NumEngines-1:0] carry_q;
   logic [NumEngines-1:0] restart_q;
+  logic [NumEngines-1:0] write_restart_q;
   logic [NumEngines-1:0] kept;
   logic [NumEngines-1:0] cleared;
+  logic [NumEngines-1:0] fresh;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counts_q  <= '0;
-      carry_q   <= '0;
+      counts_q <= '0;
+      carry_q <= '0;
       restart_q <= '0;
+      write_restart_q <= '0;
     end else begin
-      counts_q  <= counts_i;
-      carry_q   <= count_end_i ? ~reached_i : '0;
+      counts_q <= counts_i;
+      carry_q <= count_end_i ? ~reached_i & ~write_restart_i : '0;
       restart_q <= count_end_i ? reached_i : '0;
+      write_restart_q <= write_restart_i;
     end
   end
 
@@ -79,6 +85,8 @@ module apf_feedback_props
           counts_i[e].late >= counts_q[e].late &&
           counts_i[e].useless >= counts_q[e].useless;
       cleared[e] = counts_i[e] == '0;
+      fresh[e] = counts_i[e].issued <= EpochCountW'(1) && counts_i[e].useful <= EpochCountW'(1) &&
+          counts_i[e].late <= EpochCountW'(1) && counts_i[e].useless <= EpochCountW'(1);
     end
   end
 
@@ -92,6 +100,13 @@ module apf_feedback_props
 
   f_counts_restart :
   assert property (@(posedge clk_i) !rst_ni || (restart_q & ~cleared) == '0);
+
+  c_counts_restart_on_write :
+  cover property (@(posedge clk_i) rst_ni && (write_restart_q & ~restart_q) != '0 &&
+                  counts_q != '0);
+
+  f_counts_restart_on_write :
+  assert property (@(posedge clk_i) !rst_ni || (write_restart_q & ~fresh) == '0);
 
   c_level_moved :
   cover property (@(posedge clk_i) rst_ni && moved != '0);
@@ -122,6 +137,9 @@ module apf_feedback_props
 
     a_counts_restart :
     assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q[e] |-> cleared[e]);
+
+    a_counts_restart_on_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_restart_q[e] |-> fresh[e]);
   end
 `endif
 

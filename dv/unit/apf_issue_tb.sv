@@ -638,6 +638,37 @@ module apf_issue_tb;
     check(l2_fills == 4, "llc: one in four LLC loads sent to the L2");
   endtask
 
+  // Two engines of equal confidence alternate under round robin. Each one's
+  // own count picks its samples, so both send every second LLC load as an L2 fill.
+  task automatic test_llc_per_engine();
+    int n[NumEngines];
+    int l2_fills[NumEngines];
+    int e;
+    reset_dut();
+    fill_delay = 3;
+    settings.llc_sample = 3'd1;
+    for (int k = 0; k < 8; k++) begin
+      cand_queue[0].push_back(make_cand(46'he200 + 46'(k), 2, 0, FillLlc));
+      cand_queue[1].push_back(make_cand(46'he300 + 46'(k), 2, 1, FillLlc));
+    end
+    idle(30);
+    check(issued.size() == 16, "llc per engine: every request issued");
+    for (int i = 1; i < issued.size(); i++) begin
+      check(issued[i].source != issued[i-1].source, "llc per engine: the engines alternate");
+    end
+    n = '{default: 0};
+    l2_fills = '{default: 0};
+    for (int i = 0; i < issued.size(); i++) begin
+      e = int'(issued[i].source);
+      check(issued[i].fill == ((n[e] % 2 == 0) ? FillL2 : FillLlc), $sformatf(
+            "llc per engine: LLC load %0d of engine %0d has the wrong fill", n[e], e));
+      if (issued[i].fill == FillL2) l2_fills[e]++;
+      n[e]++;
+    end
+    check(l2_fills[0] == 4 && l2_fills[1] == 4, $sformatf(
+          "llc per engine: L2 fills %0d and %0d, expected 4 each", l2_fills[0], l2_fills[1]));
+  endtask
+
   task automatic test_random(input int seed);
     int unsigned line_pick;
     int candidates;
@@ -697,6 +728,7 @@ module apf_issue_tb;
     test_age_out();
     test_flush();
     test_llc_sampling();
+    test_llc_per_engine();
     test_random(seed);
     $display("apf_issue_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "apf_issue_tb failed");
