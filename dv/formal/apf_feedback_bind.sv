@@ -2,6 +2,11 @@ bind apf_feedback apf_feedback_props u_feedback_props (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .epoch_end_i(epoch_end_i),
+    .issue_fire_i(issue_fire_i),
+    .issue_source_i(issue_source_i),
+    .issue_fill_i(issue_fill_i),
+    .feedback_i(feedback_i),
+    .settings_i(settings_i),
     .level_o(level_o),
     .level_status_o(level_status_o),
     .count_end_i(count_end_q),
@@ -11,6 +16,7 @@ bind apf_feedback apf_feedback_props u_feedback_props (
       g_engine[1].g_present.reached,
       g_engine[0].g_present.reached
     }),
+    .write_restart_i(restart_q),
     .counts_i({
       g_engine[3].g_present.issued_q,
       g_engine[3].g_present.useful_q,
