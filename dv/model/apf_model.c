@@ -37,6 +37,14 @@ void epoch_add(uint32_t *count) {
   if (*count < EPOCH_COUNT_MAX) (*count)++;
 }
 
+// The write comes first in its cycle, so the events of that cycle count after the restart
+static void epoch_restart(int engine) {
+  m.issued[engine] = 0;
+  m.useful[engine] = 0;
+  m.late[engine] = 0;
+  m.useless[engine] = 0;
+}
+
 static uint32_t field(uint32_t value, uint32_t shift, uint32_t mask) {
   return (value >> shift) & mask;
 }
@@ -144,11 +152,16 @@ static int write_ctrl(uint32_t data) {
   value &= present_engine_bits();
 
   int was_enabled[APF_NUM_ENGINES];
-  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) was_enabled[e] = engine_enabled((int)e);
+  int was_adaptive[APF_NUM_ENGINES];
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    was_enabled[e] = engine_enabled((int)e);
+    was_adaptive[e] = engine_adaptive((int)e);
+  }
   m.ctrl = value;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
-    if (!was_enabled[e] || engine_enabled((int)e)) continue;
-    issue_disable((int)e);
+    int enabled = engine_enabled((int)e);
+    if ((!was_enabled[e] && enabled) || was_adaptive[e] != engine_adaptive((int)e)) epoch_restart((int)e);
+    if (was_enabled[e] && !enabled) issue_disable((int)e);
   }
   return 0;
 }

@@ -214,10 +214,10 @@ static countset_t countset_step(countset_t counts) {
 
 // Counter values that agree with an LLC-only load sent with this fill. A shift
 // written since the previous handshake may or may not apply to the load.
-static countset_t llc_consistent(int fill) {
-  countset_t counts = countset_select(m.llc_counts, setting_llc_shift(), fill == 0);
+static countset_t llc_consistent(int source, int fill) {
+  countset_t counts = countset_select(m.llc_counts[source], setting_llc_shift(), fill == 0);
   if (m.llc_shift_changed + 1 >= m.last_issue) {
-    countset_t old = countset_select(m.llc_counts, m.llc_shift_old, fill == 0);
+    countset_t old = countset_select(m.llc_counts[source], m.llc_shift_old, fill == 0);
     counts.lo |= old.lo;
     counts.hi |= old.hi;
   }
@@ -283,18 +283,19 @@ static int candidate_issue(uint64_t line, int fill, int source, int conf, uint64
 
   int as_l2 = match.l2 && fill == 0;
   countset_t sampled = {0, 0};
-  if (match.llc) sampled = llc_consistent(fill);
+  if (match.llc) sampled = llc_consistent(source, fill);
   if (!as_l2 && sampled.lo == 0 && sampled.hi == 0) {
     model_fail("line 0x%llx fill %d disagrees with the L2-fill rule and LLC sampling", hex(line), fill);
     return 0;
   }
 
+  // Only the source engine's own counter moves
   countset_t next = countset_step(sampled);
   if (as_l2) {
-    next.lo |= m.llc_counts.lo;
-    next.hi |= m.llc_counts.hi;
+    next.lo |= m.llc_counts[source].lo;
+    next.hi |= m.llc_counts[source].hi;
   }
-  m.llc_counts = next;
+  m.llc_counts[source] = next;
   candidate_consume(line);
   return 0;
 }
@@ -574,9 +575,11 @@ void issue_flush(void) {
   m.flushed = 1;
   m.flush_survivor = 1;
 
-  // The flush clears the LLC-load counter, but a load at the same edge may count
-  m.llc_counts.lo = 3;
-  m.llc_counts.hi = 0;
+  // The flush clears the LLC-load counters, but a load at the same edge may count
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    m.llc_counts[e].lo = 3;
+    m.llc_counts[e].hi = 0;
+  }
 
   for (uint64_t i = m.prediction_head; i < m.prediction_tail; i++) {
     prediction_t *prediction = prediction_at(i);
@@ -659,8 +662,10 @@ void issue_reset(void) {
   }
   issue_reset_predictions();
   m.last_issue = m.cycle;
-  m.llc_counts.lo = 1;
-  m.llc_counts.hi = 0;
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    m.llc_counts[e].lo = 1;
+    m.llc_counts[e].hi = 0;
+  }
   m.timeout_clear_cycle = m.cycle;
 }
 

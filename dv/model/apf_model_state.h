@@ -151,6 +151,14 @@ _Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 4
 // Sample window reading
 // Every present engine carries I, U, La and X while I < S, also a static one,
 // and its epoch registers show the counts of each epoch end.
+// A CTRL write that changes the mode of a disabled engine also restarts its
+// counts. The restart clears the running counts only, and the epoch registers
+// keep the last judgement's counts until the next epoch end.
+
+// LLC sampling reading
+// A load advances the counter of the engine in its source field, also for a
+// line that two engines proposed. A flush leaves every engine's counter at 0
+// or 1, because a load at the flush edge may count.
 
 // Table sweep reading
 #define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
@@ -456,7 +464,7 @@ typedef struct {
 
   // ISSUE ORDER
   uint64_t last_issue;
-  countset_t llc_counts;
+  countset_t llc_counts[APF_NUM_ENGINES];  // possible values of each engine's LLC-load counter
   uint64_t flush_cycle;
   int flushed;
   int flush_survivor;

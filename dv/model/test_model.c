@@ -2207,6 +2207,164 @@ static void test_sample_window(void) {
   expect_read(0x400, 12, "window: reset clears the carry");
 }
 
+// RESTART ON TURN-ON AND MODE CHANGE
+#define CTRL_STRIDE_OFF 0xFE3u
+#define CTRL_STRIDE_STATIC 0xEF3u
+#define FBCTL_ONE_SAMPLE 0x04003001u
+
+static void expect_epoch(uint32_t issued, uint32_t useful, uint32_t levels, const char *name) {
+  char text[96];
+  idle(16);
+  snprintf(text, sizeof text, "%s: issued", name);
+  expect_read(0x400, issued, text);
+  snprintf(text, sizeof text, "%s: useful", name);
+  expect_read(0x404, useful, text);
+  snprintf(text, sizeof text, "%s: levels", name);
+  expect_read(0x014, levels, text);
+}
+
+// One epoch of 1,024 accesses whose boundary cycle carries a CTRL write, one
+// issue and one late merge, after issues and late merges in its first cycles
+static void run_epoch_write_at_boundary(uint32_t ctrl, int issues, int late_merges) {
+  for (int cycle = 0; cycle < 1024; cycle++) {
+    int boundary = cycle == 1023;
+    if (boundary) expect_value((uint64_t)apf_model_apb_write(0x008, ctrl, 0xF), 0, "restart: boundary write");
+    filler(0);
+    if (cycle < issues || boundary) apf_model_issue(0x3000000 + filler_index, 0, 0, 1);
+    if ((cycle >= 100 && cycle < 100 + late_merges) || boundary) apf_model_feedback(1, 0x77, 0, 0, 0);
+    end_cycle();
+  }
+}
+
+static void test_restart(void) {
+  // Turn-on: the events of the write's cycle count, those before it do not
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch(20, 0, 0, 0, 0);
+  expect_epoch(20, 0, 0x2222, "restart: 20 issued carried");
+  write_cycle(0x008, CTRL_STRIDE_OFF);
+  apf_model_issue(0x3800000, 0, 0, 1);
+  apf_model_feedback(2, 0x77, 0, 0, 0);
+  end_cycle();
+  expect_value((uint64_t)apf_model_apb_write(0x008, MODEL_CTRL_RESET, 0xF), 0, "restart: turn-on write");
+  apf_model_issue(0x3800001, 0, 0, 1);
+  apf_model_feedback(2, 0x77, 0, 0, 0);
+  end_cycle();
+  run_epoch(20, 0, 0, 0, 0);
+  expect_epoch(21, 1, 0x2222, "restart: turn-on drops the carry");
+
+  // Global enable cleared and set again turns every engine on
+  run_epoch(30, 0, 0, 0, 0);
+  expect_epoch(51, 1, 0x2221, "restart: carried 51 issued judged");
+  run_epoch(20, 0, 0, 0, 0);
+  write_cycle(0x008, MODEL_CTRL_RESET & ~1u);
+  write_cycle(0x008, MODEL_CTRL_RESET);
+  run_epoch(20, 0, 0, 0, 0);
+  expect_epoch(20, 0, 0x2221, "restart: global turn-on drops the carry");
+
+  // Turning off, an unchanged value and a refused write restart nothing
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch(20, 0, 0, 0, 0);
+  write_cycle(0x008, MODEL_CTRL_RESET);
+  write_cycle(0x008, CTRL_STRIDE_OFF);
+  expect_value((uint64_t)write_cycle(0x008, CTRL_STRIDE_OFF & ~0x20u), 0, "restart: stream off as well");
+  write_cycle(0x008, CTRL_STRIDE_OFF);
+  expect_value((uint64_t)apf_model_apb_write(0x008, MODEL_CTRL_RESET, 0x3), 1, "restart: partial write refused");
+  end_cycle();
+  write_cycle(0x008, CTRL_STRIDE_OFF);
+  run_epoch(12, 0, 0, 0, 0);
+  expect_epoch(32, 0, 0x2221, "restart: disabled engine keeps the carry, refused write ignored");
+
+  // A mode change, either way, restarts the counts
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  run_epoch(20, 0, 0, 0, 0);
+  write_cycle(0x008, CTRL_STRIDE_STATIC);
+  run_epoch(20, 0, 0, 0, 0);
+  expect_epoch(20, 0, 0x2222, "restart: adaptive to static");
+  write_cycle(0x008, MODEL_CTRL_RESET);
+  run_epoch(20, 0, 0, 0, 0);
+  expect_epoch(20, 0, 0x2222, "restart: static to adaptive");
+  write_cycle(0x008, MODEL_CTRL_RESET);
+  run_epoch(12, 0, 0, 0, 0);
+  expect_epoch(32, 0, 0x2221, "restart: unchanged mode keeps the carry");
+
+  // A write in the boundary cycle: the ending epoch judges that cycle's events
+  // alone, in the new mode. Counted from the start, 41 issued and 41 late
+  // merges would climb to 3.
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  write_cycle(0x028, FBCTL_ONE_SAMPLE);
+  write_cycle(0x008, CTRL_STRIDE_STATIC);
+  run_epoch_write_at_boundary(MODEL_CTRL_RESET, 40, 40);
+  expect_value((uint64_t)apf_model_level(0), 3, "restart: boundary to adaptive judges 1 issued, 1 late");
+  expect_epoch(1, 1, 0x2223, "restart: boundary to adaptive");
+
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  write_cycle(0x028, FBCTL_ONE_SAMPLE);
+  run_epoch_write_at_boundary(CTRL_STRIDE_STATIC, 40, 0);
+  expect_epoch(1, 1, 0x2222, "restart: boundary to static is not moved");
+
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+  write_cycle(0x028, FBCTL_ONE_SAMPLE);
+  run_epoch_write_at_boundary(CTRL_STRIDE_OFF, 40, 0);
+  expect_epoch(41, 1, 0x2221, "restart: boundary turn-off keeps the counts");
+}
+
+// LLC SAMPLING PER ENGINE
+// Stride and stream lines below the L2-fill threshold of 3, each engine with
+// its own counter: the first and third load of each engine are sampled
+static void test_llc_per_engine(void) {
+  uint64_t x = REGION_LINE + 3000;
+  uint64_t y = REGION_LINE + 6000;
+  for (int variant = 0; variant < 2; variant++) {
+    start_both(0);
+    expect_value((uint64_t)write_cycle(0x018, 0x1330), 0, "llc: threshold 3, shift 1");
+    for (uint64_t i = 0; i < 3; i++) access_at(0x1000, (x + 2 * i) << 6, 1);
+    for (uint64_t i = 0; i < 3; i++) miss_with_pc(0x9000 + 0x100 * i, y + i, 1);
+    idle(4);
+    uint64_t next[2] = {x + 6, y + 3};
+    if (variant == 1) {
+      expect(apf_model_issue(next[0], 0, 0, 1) == 0, "llc: stride's first load sampled");
+      end_cycle();
+      expect(apf_model_issue(next[1], 1, 1, 2) != 0, "llc: stream's first load must be sampled too");
+      end_cycle();
+      continue;
+    }
+    int errors = 0;
+    for (int i = 0; i < 8; i++) {
+      int source = i & 1;
+      int fill = (i >> 1) & 1;
+      errors += apf_model_issue(next[source], fill, source, source + 1) != 0;
+      end_cycle();
+      next[source] += source ? 1 : 2;
+    }
+    expect_value((uint64_t)errors, 0, "llc: alternating engines are each sampled one in two");
+  }
+
+  // An L2-fill candidate of one engine leaves the other's counter alone
+  start_both(0);
+  write_cycle(0x018, 0x1230);
+  for (uint64_t i = 0; i < 3; i++) access_at(0x1000, (x + 2 * i) << 6, 1);
+  for (uint64_t i = 0; i < 3; i++) miss_with_pc(0x9000 + 0x100 * i, y + i, 1);
+  idle(4);
+  expect(apf_model_issue(y + 3, 0, 1, 2) == 0, "llc: stream line fills the L2 at threshold 2");
+  end_cycle();
+  expect(apf_model_issue(x + 6, 0, 0, 1) == 0, "llc: stride's first LLC-only load sampled");
+  end_cycle();
+  expect(apf_model_issue(x + 8, 1, 0, 1) == 0, "llc: stride's second not sampled");
+  end_cycle();
+}
+
 // THROUGHPUT
 static void test_speed(void) {
   start(0);
@@ -2284,6 +2442,8 @@ int main(void) {
   test_event_cycles();
   test_epoch_registers();
   test_sample_window();
+  test_restart();
+  test_llc_per_engine();
   test_speed();
   printf("model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
