@@ -819,8 +819,8 @@ the last column.
      - 4,096 bits
      - 256 bits
 
-A smaller table is indexed by the low bits of the same hash, and no tag
-changes:
+A smaller table is indexed by the low bits of the same hash. Only the stride
+table widens its tag to keep the dropped index bits:
 
 * Stride table: ``set = h[1:0]`` and ``tag = h[15:2]``. The pseudo-LRU of a
   set is the single bit ``b[1]``. The victim is way ``b[1]``, and touching way
@@ -829,6 +829,18 @@ changes:
   index, with ``tag = h[10:6]``.
 * Successor table: bits 5:0 of ``index(L)``, with ``tag(L) = L[23:12]``.
 * Pollution filter: bits 7:0 of the 12-bit line hash.
+
+The pattern history and successor tables keep their full-size tags, so the
+index bits that a reduced build drops are in neither index nor tag. Lines
+whose full indices differ only in those bits share an entry and hit on each
+other's tag (64 lines one per 4 KiB page share one successor entry, and PCs
+whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
+yields a wrong candidate and nothing else.
+
+The pollution filter of 256 bits fills much sooner than the full filter. At
+the reset clear interval it is nearly full before it is cleared, so the reset
+pollution threshold marks an epoch as polluting on aliasing alone. A test of
+the throttle on a reduced build programs a clear interval of 64 or less.
 
 Both table sweeps take 64 cycles. A pattern write buffer that holds 3 writes
 after an insert drops its oldest, so a burst of allocations at one a cycle
@@ -847,7 +859,8 @@ The correlation history holds the last 8 lines, so an access at a distance
 still predicts, enters the history and leaves its intake FIFO by the rule for
 a larger distance. Note that the static row and the level-2 row have distance
 16 at reset, so the correlation engine of a reduced build learns nothing at
-the reset settings. A test of that engine programs a distance of 8 or less.
+the reset settings. A test of that engine programs a distance of 8 or less
+in the static row, or in the level rows of an adaptive engine.
 
 Registers
 ---------
