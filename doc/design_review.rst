@@ -244,3 +244,74 @@ Every fix is in doc/interface.rst.
      - Stated as a limit of the engine (lossless up to one allocation every
        two cycles on average). No change.
      - ``rev_buffer_rate``, ``spatial_buffer_full``
+
+Review of the sample window, the correlation hash and the reduced build
+-----------------------------------------------------------------------
+
+Three later changes got the same review: an engine that issues fewer than the
+minimum samples in an epoch carries its counts into the next one, the
+correlation index became the line's remainder modulo a primitive polynomial of
+degree 12, and the block gained a reduced-size build for layout and a smoke
+run. The reviewer had the requirements and the changed specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N-8
+     - A 2,048-node list in a 128 KiB pool that straddles 8 MiB. The index is
+       linear, so the carry into the bits above the pool makes the two halves
+       differ by a fixed value, the nodes pair up on 1,024 entries, and the
+       second pass is covered about 1%.
+     - medium
+     - Stated as a limit with the boundaries where it happens, and the claim
+       that power-of-two layouts always spread was corrected. Every linear
+       12-bit index has such boundaries. A skewed two-way table would remove
+       them and is not built.
+     - ``rev_corr_straddle`` (fails, listed)
+   * - N-9
+     - Reduced build at reset settings. The 256-bit pollution filter is
+       nearly full at the reset clear interval, so aliasing alone makes an
+       epoch polluting and an engine at 60% accuracy falls a level, where the
+       full build keeps it.
+     - medium
+     - Stated as a limit of the reduced build. Throttle tests on it program a
+       clear interval of 64 or less.
+     - Reduced configuration text
+   * - N-10
+     - Reduced build. The pattern history and successor tables drop index
+       bits that their tags do not hold, so 64 lines one per 4 KiB page share
+       one successor entry and hit on one another's tag.
+     - low
+     - Stated as a limit of the reduced build. A false hit gives a wrong
+       candidate only.
+     - Reduced configuration text
+   * - N-11
+     - An engine carrying I = 31 is disabled while its 31 requests are used,
+       and is enabled again many epochs later. Ten useless requests make I =
+       41 and U = 31, and the engine is judged accurate on old events.
+     - low
+     - The counts restart when a CTRL write turns an engine on or changes its
+       mode, before the events of the write's cycle. That U counts events
+       when they arrive, so U can exceed I, is stated.
+     - ``feedback`` proof, model self-test, ``corr_static_adaptive``
+   * - N-12
+     - Two engines at LLC-only levels with equal confidence alternate under
+       round robin. The shared LLC-sampling counter is even on every load of
+       the first, so the second never gets an L2-fill sample and is never
+       judged.
+     - low
+     - Every engine has its own LLC-sampling counter.
+     - ``unit-issue``, model self-test, ``llc_sampling``
+   * - N-13
+     - An engine whose every candidate fills the LLC only, with LLC sampling
+       off, issues no L2 fill and is never sampled, so only the mesh ceiling
+       moves it.
+     - low
+     - Stated as a limit.
+     - None (a programming choice)
