@@ -299,7 +299,7 @@ run. The reviewer had the requirements and the changed specification only.
      - The counts restart when a CTRL write turns an engine on or changes its
        mode, before the events of the write's cycle. That U counts events
        when they arrive, so U can exceed I, is stated.
-     - ``feedback`` proof, model self-test, ``corr_static_adaptive``
+     - ``feedback`` proof, model self-test
    * - N-12
      - Two engines at LLC-only levels with equal confidence alternate under
        round robin. The shared LLC-sampling counter is even on every load of
