@@ -476,7 +476,7 @@ Review tests
 
 Each finding of the review of the spatial and correlation engines (N-1 to
 N-7 in the design review) has a top-level test in exact mode with every
-engine enabled.
+engine enabled, and so does the straddling list of the later review (N-8).
 
 .. list-table::
    :header-rows: 1
@@ -507,6 +507,10 @@ engine enabled.
    * - ``rev_buffer_rate``
      - One allocation a cycle for 100 cycles. Pattern write drops and the
        later replays follow the model.
+   * - ``rev_corr_straddle``
+     - A 2,048-node list whose pools straddle 8 MiB (N-8), walked twice
+       against the list-walk target, with the same list one pool lower
+       printed beside it.
 
 Writing a test
 --------------
