@@ -95,7 +95,7 @@ function automatic string perf_epoch_text();
         used -= perf_epochs[i-1].used[engine];
       end
       text = {text, $sformatf(" %s %0d (%0d L2) used %0d level %0d",
-                              engine == EngStride ? "stride" : "stream", taken, taken_l2, used,
+                              regs_engine_name(engine), taken, taken_l2, used,
                               perf_epochs[i].level[engine])};
     end
   end
@@ -108,7 +108,7 @@ function automatic string perf_engine_text();
   for (int engine = 0; engine < NumEngines; engine++) begin
     if (!engine_built(engine)) continue;
     text = {text, $sformatf(" %s taken %0d (%0d L2) used %0d (first uses %0d, late merges %0d)",
-                            engine == EngStride ? "stride" : "stream", l2.source_taken[engine],
+                            regs_engine_name(engine), l2.source_taken[engine],
                             l2.source_taken_l2[engine],
                             l2.source_first_uses[engine] + l2.source_late_merges[engine],
                             l2.source_first_uses[engine], l2.source_late_merges[engine])};
