@@ -1,3 +1,42 @@
+// Index of a line under the rotated fold and under the remainder modulo
+// x^12 + x^6 + x^4 + x + 1, the two correlation index hashes the specification has used
+function automatic logic [11:0] corr_fold_index(input logic [LineW-1:0] line);
+  return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
+endfunction
+
+function automatic logic [11:0] corr_remainder_index(input logic [LineW-1:0] line);
+  logic [11:0] power = 12'h001;
+  logic [11:0] index = '0;
+  for (int b = 0; b < LineW; b++) begin
+    if (line[b]) index ^= power;
+    power = power[11] ? {power[10:0], 1'b0} ^ 12'h053 : {power[10:0], 1'b0};
+  end
+  return index;
+endfunction
+
+// Random lines of one L2 set. Each takes a successor entry of its own under either hash, and
+// none shares one with the other line given, so under either hash no entry is overwritten by
+// another of these lines.
+task automatic corr_spread_lines(input logic [LineW-1:0] set_line,
+                                 input logic [LineW-1:0] pad_line, input int count,
+                                 output logic [LineW-1:0] lines[$]);
+  bit fold_taken[logic [11:0]];
+  bit remainder_taken[logic [11:0]];
+  fold_taken[corr_fold_index(pad_line)] = 1;
+  remainder_taken[corr_remainder_index(pad_line)] = 1;
+  lines.delete();
+  while (lines.size() < count) begin
+    logic [LineW-1:0] line = LineW'((longint'(rng.range(1, (1 << 17) - 1)) << 11)) |
+                             (set_line & LineW'(11'h7FF));
+    logic [11:0] fold = corr_fold_index(line);
+    logic [11:0] remainder = corr_remainder_index(line);
+    if (fold_taken.exists(fold) || remainder_taken.exists(remainder)) continue;
+    fold_taken[fold] = 1;
+    remainder_taken[remainder] = 1;
+    lines.push_back(line);
+  end
+endtask
+
 // Probes are chain lines that no earlier probe names as a successor and that name no earlier
 // probe, so that none of them is prefetched before it is probed.
 function automatic void corr_sa_probes(input logic [LineW-1:0] first_order[$],
@@ -62,8 +101,9 @@ task automatic test_corr_static_adaptive();
   first_access = eng_accesses.size();
   first_issue = eng_issues.size();
 
-  // epoch 1, static: two orders of one chain give every entry two successors
-  corr_chain(line_of(52'h0_8600_0000) + 46'h6B, 96, first_order);
+  // epoch 1, static: two orders of one chain give every entry two successors. The chain is
+  // longer than an L2 set, so every pass misses.
+  corr_spread_lines(line_of(52'h0_8600_0000) + 46'h6B, line_of(pad_addr), 96, first_order);
   second_order = first_order;
   for (int i = second_order.size() - 1; i > 0; i--) begin
     int j = rng.range(0, i);
