@@ -102,3 +102,91 @@ task automatic test_perf_random_runs();
   if (rates[2] >= 0.10)
     test_fail($sformatf("epoch 3 issued %0.3f per demand access, limit 0.10", rates[2]));
 endtask
+
+// Uniform random lines over a footprint of 2,048 lines that lie in 32 L2 sets, 64 lines to
+// each set, four times what a set holds. Three accesses in four miss once the sets are full,
+// and the lines recur every 2,048 accesses or so, often enough that the correlation table keeps
+// the stale successor of a line between two of its misses.
+//
+// A footprint larger than the whole L2 would miss as well, but then about every line of it
+// misses again only after as many other misses as the footprint has lines, which overwrite its
+// successor entry many times over, so the correlation engine would predict next to nothing.
+localparam int PerfReuseSets = 32;
+localparam int PerfReuseTags = 64;
+
+task automatic test_perf_random_reuse();
+  localparam int EpochLength = 1024;
+  localparam int Epochs = 12;
+  logic [PcW-1:0] pcs[4] = '{64'h8000_7800, 64'h8000_7904, 64'h8000_7A08, 64'h8000_7B0C};
+  logic [LineW-1:0] footprint[$];
+  bit set_taken[int];
+  bit line_taken[logic [LineW-1:0]];
+  real rates[];
+  real accuracy[];
+  int levels[];
+  int first_epoch[NumEngines];
+  int block_first = 0;
+  string text = "";
+
+  // FOOTPRINT
+  while (set_taken.size() < PerfReuseSets) set_taken[rng.range(0, 2047)] = 1;
+  foreach (set_taken[set]) begin
+    int tags = 0;
+    while (tags < PerfReuseTags) begin
+      logic [LineW-1:0] line = LineW'((longint'(rng.range(16, (1 << 17) - 1)) << 11) | set);
+      if (line_taken.exists(line)) continue;
+      line_taken[line] = 1;
+      footprint.push_back(line);
+      tags++;
+    end
+  end
+
+  // TRACE
+  perf_fresh(60);
+  reg_write(RegEpoch, EpochLength);
+  for (int i = 0; i < Epochs * EpochLength; i++) begin
+    direct_access(pcs[rng.range(0, 3)],
+                  {footprint[rng.range(0, footprint.size() - 1)], 6'(8 * rng.range(0, 7))}, 1);
+    direct_gap(2);
+  end
+  perf_epoch_rates(Epochs, EpochLength, rates, accuracy, levels);
+  wait_idle();
+
+  // FIRST ISSUING EPOCH OF EACH ENGINE
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    first_epoch[engine] = 0;
+    for (int epoch = 1; epoch <= perf_epochs.size() && epoch <= Epochs; epoch++)
+      if (perf_epochs[epoch-1].taken[engine] >
+          (epoch > 1 ? perf_epochs[epoch-2].taken[engine] : 0)) begin
+        first_epoch[engine] = epoch;
+        break;
+      end
+    if (first_epoch[engine] > 0) begin
+      longint taken = perf_epochs[first_epoch[engine]-1].taken[engine] -
+                      (first_epoch[engine] > 1 ? perf_epochs[first_epoch[engine]-2].taken[engine] : 0);
+      text = {text, $sformatf(" %s epoch %0d (%0d taken)", regs_engine_name(engine),
+                              first_epoch[engine], taken)};
+      if (block_first == 0 || first_epoch[engine] < block_first) block_first = first_epoch[engine];
+    end else begin
+      text = {text, $sformatf(" %s none", regs_engine_name(engine))};
+    end
+  end
+  $display("figure: perf_random_reuse issued per demand access:%s",
+           perf_rate_list(rates, accuracy, levels));
+  $display("figure: perf_random_reuse per engine:%s", perf_epoch_text());
+  $display("figure: perf_random_reuse first issuing epoch by engine:%s", text);
+  if (CtrlReset != regs_ctrl('hF, 'hF)) test_fail("the reset configuration does not enable every engine");
+
+  // RATE LIMIT
+  // The block issues below 0.10 requests per demand access in every epoch from the third one
+  // on, counting the first epoch in which any engine issues as the first.
+  if (block_first == 0) test_fail("no engine issued, so the trace cannot judge the limit");
+  if (first_epoch[EngCorr] == 0) test_fail("the correlation engine never issued");
+  if (block_first + 2 > Epochs)
+    test_fail($sformatf("the first request came in epoch %0d of %0d, too late to judge the limit",
+                        block_first, Epochs));
+  for (int epoch = block_first + 2; epoch <= Epochs; epoch++)
+    if (rates[epoch-1] >= 0.10)
+      test_fail($sformatf("epoch %0d issued %0.3f per demand access, limit 0.10 from epoch %0d",
+                          epoch, rates[epoch-1], block_first + 2));
+endtask

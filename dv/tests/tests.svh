@@ -119,6 +119,7 @@ task automatic run_test(input string name);
     "dr7_struct": test_dr7_struct();
     "perf_random_lines": test_perf_random_lines();
     "perf_random_runs": test_perf_random_runs();
+    "perf_random_reuse": test_perf_random_reuse();
     "dr2_two_lanes": test_dr2_two_lanes();
     "dr3_all_late": test_dr3_all_late();
     "dr5_cap_drop": test_dr5_cap_drop();
