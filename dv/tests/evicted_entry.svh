@@ -31,29 +31,52 @@ task automatic evicted_check_tokens(input string where);
                         where, value[5:0], regs_outstanding));
 endtask
 
+// A line offset that changes the tag and the L2 set but leaves the successor-table index the
+// same under both index hashes the specification has used, the rotated fold and the remainder
+// modulo x^12 + x^6 + x^4 + x + 1. Both are linear, so an offset with a zero index under each
+// aliases every line. Bits 11:0 are set so that the fold of the offset is zero, and the first
+// upper part whose remainder is also zero is taken.
+function automatic logic [LineW-1:0] evicted_alias_offset();
+  for (longint upper = 1; upper < (longint'(1) << 24); upper++) begin
+    logic [LineW-1:0] offset = LineW'(upper << 12);
+    offset[11:0] = {offset[17:12], offset[23:18]} ^ offset[35:24];
+    if (offset[23:12] != '0 && offset[10:0] != '0 && corr_fold_index(offset) == '0 &&
+        corr_remainder_index(offset) == '0)
+      return offset;
+  end
+  return '0;
+endfunction
+
 task automatic evicted_train(input int engine, input int step, input logic [PaW-1:0] base,
                              input logic [LineW-1:0] corr_lines[$]);
   case (engine)
     EngStride: regs_stride_traffic(64'h8004_0000, base + PaW'(step) * 52'h1000, 24, 1, 4);
     EngStream: regs_stream_traffic(base + PaW'(step) * 52'h1000, 24, 1, 4);
+    // The first 64 regions store the footprint unconfirmed and the next 64, which read it,
+    // store it confirmed, so the regions after them replay it.
     EngSpatial: begin
-      if (step == 0) regs_spatial_traffic(64'h8004_1000, base, 70, 1, 2);
+      if (step == 0) regs_spatial_traffic(64'h8004_1000, base, 130, 1, 2);
       for (int region = 0; region < 3; region++)
         direct_access(64'h8004_1000, base + 52'h10_0000 + PaW'(3 * step + region) * 52'h1000 +
                       PaW'(RegsFootprint[0] * 64), 1);
     end
-    // two passes, then single visits whose successors fill and stay unused
+    // One pass records the successors without predicting any, so none of them enters the
+    // recent-issue filter, and the set has evicted them all by its end. Single visits then
+    // predict successors that are not demanded again. They visit the first lines of the pass,
+    // because the recent-line filter still holds its last 32 lines.
     default:
     case (step)
       0: begin
-        regs_corr_traffic(corr_lines, 2, 4);
-        direct_access(64'h8004_3000, {corr_lines[10], 6'h0}, 1);
+        regs_corr_traffic(corr_lines, 1, 4);
+        wait_traffic_done();
+        regs_demanded.delete();
+        direct_access(64'h8004_3000, {corr_lines[1], 6'h0}, 1);
         direct_gap(300);
-        direct_access(64'h8004_3000, {corr_lines[30], 6'h0}, 1);
+        direct_access(64'h8004_3000, {corr_lines[4], 6'h0}, 1);
         direct_gap(300);
       end
-      1: direct_access(64'h8004_3000, {corr_lines[0], 6'h0}, 1);
-      default: regs_corr_traffic(corr_lines, 1, 4);
+      1: direct_access(64'h8004_3000, {corr_lines[6], 6'h0}, 1);
+      default: regs_corr_traffic(corr_lines, 2, 4);
     endcase
   endcase
   if (engine != EngSpatial) direct_gap(4);
@@ -86,7 +109,7 @@ task automatic evicted_replace(input int engine, input logic [PaW-1:0] base,
     // lines of the loop stay.
     default:
     foreach (corr_lines[i]) begin
-      logic [LineW-1:0] alias_line = corr_lines[i] ^ LineW'((1 << 12) | 1);
+      logic [LineW-1:0] alias_line = corr_lines[i] ^ evicted_alias_offset();
       direct_access(evicted_fresh_pc(), {alias_line, 6'h0}, 1);
       direct_gap(3);
       direct_access(evicted_fresh_pc(), base + 52'h60_0000 + PaW'(i) * 52'h1_0040, 1);
@@ -102,11 +125,12 @@ task automatic evicted_engine(input int engine);
   longint earlier[4];
   longint slow_total;
 
+  if (engine == EngCorr && evicted_alias_offset() == '0)
+    test_fail("no line offset aliases the successor table under both index hashes");
   reg_write(RegCtrl, regs_ctrl(1 << engine, 0));
   if (engine == EngCorr) reg_write(reg_eng_static(engine), row(1, 2, 1));
   else reg_write(reg_eng_static(engine), row(8, 4, 1));
-  for (int i = 0; i < 40; i++)
-    corr_lines.push_back(LineW'(((longint'(engine) * 64 + 64'h100 + i * 7) << 11) | 'h2A5));
+  corr_spread_lines(LineW'('h2A5), '0, 40, corr_lines);
 
   // TRAIN, THEN LEAVE THE LAST REQUESTS SLOW
   l2.memory_latency = 60;
@@ -133,9 +157,15 @@ task automatic evicted_engine(input int engine);
     if (l2.mshrs.exists(line) && l2.is_held(line)) slow_lines.push_back(line);
     else if (index >= 0 && l2.tag_mark[index]) filled_lines.push_back(line);
   end
-  if (slow_lines.size() == 0 || filled_lines.size() < 2)
+  if (slow_lines.size() == 0 || filled_lines.size() < 2) begin
+    foreach (regs_issue_source[line])
+      if (regs_issue_source[line] == engine && !regs_demanded.exists(line))
+        $display("%s: line %h issued in cycle %0d, L2 slot %0d, MSHR %0d",
+                 regs_engine_name(engine), line, regs_issue_cycle[line], l2.lookup(line),
+                 l2.mshrs.exists(line));
     test_fail($sformatf("%s: %0d slow and %0d filled unused lines, need 1 and 2",
                         regs_engine_name(engine), slow_lines.size(), filled_lines.size()));
+  end
   direct_access(evicted_fresh_pc(), {slow_lines[0], 6'h0}, 1);
   direct_gap(3);
   direct_access(evicted_fresh_pc(), {filled_lines[0], 6'h0}, 1);
