@@ -470,6 +470,11 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
      - Uniform random lines and random short runs with every engine enabled. Requests must be
        below 10% of demand accesses from the third epoch, and the requests of each engine in
        the first epoch are printed
+   * - ``perf_random_reuse``
+     - Uniform random accesses to 2,048 lines in 32 L2 sets, so lines recur and still miss and
+       the correlation engine predicts from stale successors. Requests must be below 10% of
+       demand accesses from the third epoch counted from the first epoch with a request, and
+       the epoch in which each engine first issues is printed
 
 Review tests
 ------------
