@@ -152,7 +152,7 @@ failing endpoint, and these worst slacks per unit:
 ### Layout
 
 `make pnr` places and routes the reduced build (`APF_SMALL`) on ASAP7 at
-575 MHz. The whole reduced build synthesizes to 149,034 cells, past the
+575 MHz. The whole reduced build synthesizes to 149,346 cells, past the
 40,000 above which the requirements let the layout run at reduced sizes or
 unit by unit, so we run it unit by unit at the reduced sizes. Each unit is
 the top of its own run (`make pnr UNIT=stride` builds `apf_stride` in
