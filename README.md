@@ -178,7 +178,7 @@ every check on the first run. The other six units have not been through
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
 reset with every control output known, and a unit-stride sequence must give
-the prefetches that the stride rules give at the reset settings. It passed.
+the prefetches that the stride rules give at the reset settings. It passed on this version.
 The same test runs on the RTL under Verilator (`make gate-rtl`), because
 Icarus does not read the package.
 
