@@ -140,6 +140,16 @@ _Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 4
 #define CORR_SLOTS_FROM_DISTANCE 1  // 0 gives an access without a training write one slot
 #define CORR_LOST_MOVES_SAMPLE 1    // candidates lost to a disable still move the level-0 counter
 
+// Restart reading
+// A CTRL write that changes the mode of a disabled engine also restarts its
+// counts. The restart clears the running counts only, and the epoch registers
+// keep the last judgement's counts until the next epoch end.
+
+// LLC sampling reading
+// A load advances the counter of the engine in its source field, also for a
+// line that two engines proposed. A flush leaves every engine's counter at 0
+// or 1, because a load at the flush edge may count.
+
 // Table sweep reading
 #define SWEEP_STATUS_SLACK_CYCLES 2  // STATUS bit 8 is not checked this close to a sweep edge
 
@@ -444,7 +454,7 @@ typedef struct {
 
   // ISSUE ORDER
   uint64_t last_issue;
-  countset_t llc_counts;
+  countset_t llc_counts[APF_NUM_ENGINES];  // possible values of each engine's LLC-load counter
   uint64_t flush_cycle;
   int flushed;
   int flush_survivor;

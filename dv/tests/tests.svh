@@ -89,6 +89,7 @@
 `include "rev_epoch_read.svh"
 `include "rev_disable_midop.svh"
 `include "rev_buffer_rate.svh"
+`include "rev_corr_straddle.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -119,6 +120,7 @@ task automatic run_test(input string name);
     "dr7_struct": test_dr7_struct();
     "perf_random_lines": test_perf_random_lines();
     "perf_random_runs": test_perf_random_runs();
+    "perf_random_reuse": test_perf_random_reuse();
     "dr2_two_lanes": test_dr2_two_lanes();
     "dr3_all_late": test_dr3_all_late();
     "dr5_cap_drop": test_dr5_cap_drop();
@@ -180,6 +182,7 @@ task automatic run_test(input string name);
     "rev_epoch_read": test_rev_epoch_read();
     "rev_disable_midop": test_rev_disable_midop();
     "rev_buffer_rate": test_rev_buffer_rate();
+    "rev_corr_straddle": test_rev_corr_straddle();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
