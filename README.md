@@ -176,7 +176,10 @@ Every run used 40% core utilization and a placement density of 0.55 and met
 every check on the first run. `apf_issue` and `apf_stride` ran at the same
 time with three cores each, and `apf_feedback` ran afterwards with four. The
 other five units (`apf_train`, `apf_stream`, `apf_spatial`, `apf_corr` and
-`apf_regs`) have not been through `make pnr`.
+`apf_regs`) have not been through `make pnr`. The `apf_issue` and
+`apf_feedback` runs preceded the change that restarts an engine's epoch
+counts on a CTRL write and samples LLC-only loads per engine, which has not
+been through the layout.
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
