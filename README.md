@@ -128,8 +128,9 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 every one of its 28 cover points. `perf_list_walk` is left out of the coverage
 run for its length (`dv/coverage/skip.txt`). `make mutants` killed 27 of the
 30 rows with their named tests, eqy proved two equivalent, and one is waived.
-The last clean `.ci/run` on this machine took 26 minutes with its stages side
-by side (test 24 minutes, set by `perf_list_walk`).
+The last clean `.ci/run` on this machine took 24 minutes with its stages side
+by side (lint 45 s, elab 80 s, formal 91 s, test 24 minutes, set by
+`perf_list_walk`, mutants 18 and coverage 21 in parallel with it).
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
