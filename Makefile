@@ -31,15 +31,10 @@ elab:
 	$(call ELAB,small)
 
 # TESTS
-# The top-level tests run last so that the summary line of run_tests.py ends the output. The
-# performance runs, the longest, start first, because one of them sets the length of the stage.
+# The top-level tests run last so that the summary line of run_tests.py ends the output.
 test: model-test unit smoke-small top-tests
 
-top-tests: sim-build
-	awk '{ sub(/#.*/, "") } !NF { next } $$1 ~ /^perf_/ { long = long $$0 "\n"; next } \
-	  { short = short $$0 "\n" } END { printf "%s%s", long, short }' dv/tests/list.txt > $(SIM_DIR)/list.txt
-	python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list $(SIM_DIR)/list.txt \
-	  --known dv/tests/known_failing.txt --logs $(SIM_DIR)/logs --jobs $(SIM_JOBS)
+top-tests: sim-run
 
 # The model is checked at the full sizes and at the reduced sizes of APF_SMALL
 model-test:

@@ -49,7 +49,12 @@ $(SIM_BIN): $(SIM_DEPS) $(SIM_EXTRA_DEPS)
 	$(MAKE) -C $(SIM_DIR)/obj -f Vapf_tb_top.mk -f opt.mk -j $(SIM_JOBS) \
 	  >> $(SIM_DIR)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/build.log; exit 1; }
 
-RUN_TESTS = python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list dv/tests/list.txt \
+# The performance runs, the longest, start first, because one of them sets the length of a run
+PERF_FIRST = awk '{ sub(/\#.*/, "") } !NF { next } $$1 ~ /^perf_/ { long = long $$0 "\n"; next } \
+  { short = short $$0 "\n" } END { printf "%s%s", long, short }'
+
+RUN_TESTS = $(PERF_FIRST) dv/tests/list.txt > $(SIM_DIR)/list.txt && \
+  python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list $(SIM_DIR)/list.txt \
   --known dv/tests/known_failing.txt --logs $(SIM_DIR)/logs --jobs $(SIM_JOBS)
 
 sim-run: $(SIM_BIN)
@@ -107,11 +112,9 @@ $(COV_DIR)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) $(COV_
 coverage: coverage-build
 	rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/annotate
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
-	awk 'NR == FNR { if (NF) skip[$$1] = 1; next } { sub(/#.*/, "") } !NF { next } \
-	  $$1 in skip { next } \
-	  { run = $$0 " +verilator+coverage+file+$(COV_DIR)/data/" $$1 "." $$2 ".dat\n" } \
-	  $$1 ~ /^perf_/ { long = long run; next } { short = short run } \
-	  END { printf "%s%s", long, short }' dv/coverage/skip.txt $(COV_LIST) > $(COV_DIR)/list.txt
+	$(PERF_FIRST) $(COV_LIST) | awk 'NR == FNR { if (NF) skip[$$1] = 1; next } $$1 in skip { next } \
+	  { print $$0 " +verilator+coverage+file+$(COV_DIR)/data/" $$1 "." $$2 ".dat" }' \
+	  dv/coverage/skip.txt - > $(COV_DIR)/list.txt
 	awk '{ name = $$1; $$1 = ""; print "SKIP " name ":" $$0 }' dv/coverage/skip.txt > $(COV_DIR)/runs.txt
 	python3 dv/tb/run_tests.py --sim $(COV_TOP) --list $(COV_DIR)/list.txt \
 	  --known dv/tests/known_failing.txt --logs $(COV_DIR)/logs --jobs $(COV_JOBS) \
