@@ -15,8 +15,8 @@ Inside the block and on the issue and feedback ports lines are 46-bit line
 addresses (address bits 51:6).
 
 The block has four engines (stride 0, stream 1, spatial 2, correlation 3), and
-every one of them is enabled at reset. Register ``HWCFG`` tells software which
-engines are present.
+every one of them is enabled at reset. Register ``HWCFG`` reads ``0xF``, one
+bit for each engine built.
 
 Ports
 -----
@@ -710,7 +710,7 @@ the end of any cycle in which the inserts since the last clear reach the
 programmed clear interval ``N`` (so lowering ``N`` below the current count
 clears it at once). An insert in a clearing cycle is lost and is not counted.
 
-At the end of each epoch every adaptive engine that is present is judged on
+At the end of each epoch every adaptive engine is judged on
 its counts as carried, with the settings in force for the boundary access and
 thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
 lateness, ``Tp`` pollution, ``S`` minimum samples)::
@@ -870,7 +870,7 @@ registers. ``PREADY`` is high in every cycle outside reset and low during
 reset. A transfer gets ``PSLVERR`` and changes nothing when:
 
 * the address is unmapped, including an address with ``PADDR[1:0]`` not zero
-  and the blocks of engines that are not present (read data is zero);
+  (read data is zero);
 * it writes a read-only register;
 * it writes with ``PSTRB`` other than ``4'b1111`` (partial writes are not
   supported);
@@ -909,8 +909,7 @@ Global registers
      - ``CTRL``
      - RW
      - 0 global enable (1); 1 region mode, 0 4 KiB, 1 2 MiB (1); 7:4 engine
-       enables (1 each); 11:8 adaptive mode per engine (1 each). Bits of
-       absent engines read zero.
+       enables (1 each); 11:8 adaptive mode per engine (1 each)
    * - 0x00C
      - ``CMD``
      - WO, reads 0
@@ -924,7 +923,7 @@ Global registers
      - ``LEVELS``
      - RO
      - level of engine ``e`` in bits ``4e+2:4e``, the newest computed
-       levels; absent engines read 0
+       levels
    * - 0x018
      - ``ISSUE``
      - RW

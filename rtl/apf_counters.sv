@@ -1,4 +1,4 @@
-// Saturating event counters of the prefetch engine, per present engine and global.
+// Saturating event counters of the prefetch engine, per engine and global.
 module apf_counters
   import apf_pkg::*;
 #(
@@ -12,9 +12,7 @@ module apf_counters
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
     input train_events_t train_events_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // absent engines are not counted
     input burst_events_t [NumEngines-1:0] burst_events_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input issue_events_t issue_events_i,
     input fb_events_t fb_events_i,
     input table_events_t [NumEngines-1:0] table_events_i,
@@ -68,44 +66,40 @@ module apf_counters
 
   // ENGINE COUNTERS
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
-    if (EnginesBuilt[e]) begin : g_present
-      logic [NumEngineCounters-1:0][IncW-1:0] increment;
-      logic [NumEngineCounters-1:0][IncW-1:0] increment_q;
+    logic [NumEngineCounters-1:0][IncW-1:0] increment;
+    logic [NumEngineCounters-1:0][IncW-1:0] increment_q;
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        increment_q <= '0;
+      end else begin
+        increment_q <= increment;
+      end
+    end
+
+    always_comb begin
+      increment    = '0;
+      increment[0] = IncW'(issue_events_i.issued[e]);
+      increment[1] = IncW'(fb_events_i.useful[e]);
+      increment[2] = IncW'(fb_events_i.late[e]);
+      increment[3] = IncW'(fb_events_i.useless[e]);
+      increment[4] = IncW'(train_events_i.intake_drop[e]) + IncW'(table_events_i[e].sweep_drop);
+      increment[5] = IncW'(burst_events_i[e].burst_drop);
+      increment[6] = IncW'(burst_events_i[e].burst_age_out);
+      increment[7] = IncW'(issue_events_i.queue_full_drop[e]);
+      increment[8] = IncW'(issue_events_i.queue_replace[e]);
+    end
+
+    for (genvar c = 0; c < NumEngineCounters; c++) begin : g_counter
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          increment_q <= '0;
+          engine_count_o[e][c] <= '0;
+        end else if (clear_i) begin
+          engine_count_o[e][c] <= '0;
         end else begin
-          increment_q <= increment;
+          engine_count_o[e][c] <= saturating_add(engine_count_o[e][c], increment_q[c]);
         end
       end
-
-      always_comb begin
-        increment    = '0;
-        increment[0] = IncW'(issue_events_i.issued[e]);
-        increment[1] = IncW'(fb_events_i.useful[e]);
-        increment[2] = IncW'(fb_events_i.late[e]);
-        increment[3] = IncW'(fb_events_i.useless[e]);
-        increment[4] = IncW'(train_events_i.intake_drop[e]) + IncW'(table_events_i[e].sweep_drop);
-        increment[5] = IncW'(burst_events_i[e].burst_drop);
-        increment[6] = IncW'(burst_events_i[e].burst_age_out);
-        increment[7] = IncW'(issue_events_i.queue_full_drop[e]);
-        increment[8] = IncW'(issue_events_i.queue_replace[e]);
-      end
-
-      for (genvar c = 0; c < NumEngineCounters; c++) begin : g_counter
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            engine_count_o[e][c] <= '0;
-          end else if (clear_i) begin
-            engine_count_o[e][c] <= '0;
-          end else begin
-            engine_count_o[e][c] <= saturating_add(engine_count_o[e][c], increment_q[c]);
-          end
-        end
-      end
-    end else begin : g_absent
-      assign engine_count_o[e] = '0;
     end
   end
 

@@ -291,134 +291,126 @@ module apf_feedback
   epoch_engine_t [NumEngines-1:0] engine_stats;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
-    if (EnginesBuilt[e]) begin : g_present
-      logic   issued_step_q;
-      logic   useful_step_q;
-      logic   late_step_q;
-      logic   useless_step_q;
-      count_t issued_q;
-      count_t useful_q;
-      count_t late_q;
-      count_t useless_q;
-      count_t issued_total;
-      count_t useful_total;
-      count_t late_total;
-      count_t useless_total;
-      count_t issued_base;
-      count_t useful_base;
-      count_t late_base;
-      count_t useless_base;
-      logic   reached;  // the ending epoch's counts hold enough samples
+    logic   issued_step_q;
+    logic   useful_step_q;
+    logic   late_step_q;
+    logic   useless_step_q;
+    count_t issued_q;
+    count_t useful_q;
+    count_t late_q;
+    count_t useless_q;
+    count_t issued_total;
+    count_t useful_total;
+    count_t late_total;
+    count_t useless_total;
+    count_t issued_base;
+    count_t useful_base;
+    count_t late_base;
+    count_t useless_base;
+    logic   reached;  // the ending epoch's counts hold enough samples
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          issued_step_q <= 1'b0;
-          useful_step_q <= 1'b0;
-          late_step_q <= 1'b0;
-          useless_step_q <= 1'b0;
-        end else begin
-          issued_step_q <= issue_l2_q && issue_source_q == engine_e'(e);
-          useful_step_q <= useful[e];
-          late_step_q <= late[e];
-          useless_step_q <= useless[e];
-        end
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issued_step_q <= 1'b0;
+        useful_step_q <= 1'b0;
+        late_step_q <= 1'b0;
+        useless_step_q <= 1'b0;
+      end else begin
+        issued_step_q <= issue_l2_q && issue_source_q == engine_e'(e);
+        useful_step_q <= useful[e];
+        late_step_q <= late[e];
+        useless_step_q <= useless[e];
       end
-
-      // A restart drops the stored counts but keeps the step of its own cycle
-      assign issued_base = restart_q[e] ? '0 : issued_q;
-      assign useful_base = restart_q[e] ? '0 : useful_q;
-      assign late_base = restart_q[e] ? '0 : late_q;
-      assign useless_base = restart_q[e] ? '0 : useless_q;
-
-      assign issued_total = add_saturate(issued_base, LaneCountW'(issued_step_q));
-      assign useful_total = add_saturate(useful_base, LaneCountW'(useful_step_q));
-      assign late_total = add_saturate(late_base, LaneCountW'(late_step_q));
-      assign useless_total = add_saturate(useless_base, LaneCountW'(useless_step_q));
-      assign reached = issued_total >= EpochCountW'(min_samples_q);
-
-      // An engine that was not sampled keeps its counts into the next epoch, because one that
-      // issues fewer than S requests an epoch would otherwise never be judged.
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          issued_q <= '0;
-          useful_q <= '0;
-          late_q <= '0;
-          useless_q <= '0;
-        end else if (count_end_q && reached) begin
-          issued_q <= '0;
-          useful_q <= '0;
-          late_q <= '0;
-          useless_q <= '0;
-        end else begin
-          issued_q <= issued_total;
-          useful_q <= useful_total;
-          late_q <= late_total;
-          useless_q <= useless_total;
-        end
-      end
-
-      // Snapshot, multiply, compare
-      count_t snapshot_issued_q;
-      count_t snapshot_useful_q;
-      count_t snapshot_late_q;
-      count_t snapshot_useless_q;
-      product_t high_product_q;
-      product_t low_product_q;
-      product_t late_product_q;
-      logic sampled_q;
-      logic accurate_q;
-      logic inaccurate_q;
-      logic lagging_q;
-      logic snapshot_sampled_q;
-
-      always_ff @(posedge clk_i) begin
-        if (count_end_q) begin
-          snapshot_sampled_q <= reached;
-          snapshot_issued_q <= issued_total;
-          snapshot_useful_q <= useful_total;
-          snapshot_late_q <= late_total;
-          snapshot_useless_q <= useless_total;
-        end
-        if (snapshot_valid_q) begin
-          high_product_q <= ProductW'(accuracy_high_q) * ProductW'(snapshot_issued_q);
-          low_product_q  <= ProductW'(accuracy_low_q) * ProductW'(snapshot_issued_q);
-          late_product_q <= ProductW'(lateness_q) * ProductW'(snapshot_useful_q);
-        end
-        if (product_valid_q) begin
-          sampled_q <= snapshot_sampled_q;
-          accurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) >= high_product_q;
-          inaccurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) < low_product_q;
-          lagging_q <= snapshot_late_q != '0 && scaled(snapshot_late_q) >= late_product_q;
-        end
-      end
-
-      assign sampled[e] = sampled_q;
-      assign accurate[e] = accurate_q;
-      assign inaccurate[e] = inaccurate_q;
-      assign lagging[e] = lagging_q;
-
-      // Last epoch, published with the levels it produced
-      epoch_engine_t stats_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          stats_q <= '0;
-        end else if (decide_valid_q) begin
-          stats_q.issued  <= snapshot_issued_q;
-          stats_q.useful  <= snapshot_useful_q;
-          stats_q.late    <= snapshot_late_q;
-          stats_q.useless <= snapshot_useless_q;
-        end
-      end
-
-      assign engine_stats[e] = stats_q;
-    end else begin : g_absent
-      assign sampled[e] = 1'b0;
-      assign accurate[e] = 1'b0;
-      assign inaccurate[e] = 1'b0;
-      assign lagging[e] = 1'b0;
-      assign engine_stats[e] = '0;
     end
+
+    // A restart drops the stored counts but keeps the step of its own cycle
+    assign issued_base = restart_q[e] ? '0 : issued_q;
+    assign useful_base = restart_q[e] ? '0 : useful_q;
+    assign late_base = restart_q[e] ? '0 : late_q;
+    assign useless_base = restart_q[e] ? '0 : useless_q;
+
+    assign issued_total = add_saturate(issued_base, LaneCountW'(issued_step_q));
+    assign useful_total = add_saturate(useful_base, LaneCountW'(useful_step_q));
+    assign late_total = add_saturate(late_base, LaneCountW'(late_step_q));
+    assign useless_total = add_saturate(useless_base, LaneCountW'(useless_step_q));
+    assign reached = issued_total >= EpochCountW'(min_samples_q);
+
+    // An engine that was not sampled keeps its counts into the next epoch, because one that
+    // issues fewer than S requests an epoch would otherwise never be judged.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issued_q <= '0;
+        useful_q <= '0;
+        late_q <= '0;
+        useless_q <= '0;
+      end else if (count_end_q && reached) begin
+        issued_q <= '0;
+        useful_q <= '0;
+        late_q <= '0;
+        useless_q <= '0;
+      end else begin
+        issued_q <= issued_total;
+        useful_q <= useful_total;
+        late_q <= late_total;
+        useless_q <= useless_total;
+      end
+    end
+
+    // Snapshot, multiply, compare
+    count_t snapshot_issued_q;
+    count_t snapshot_useful_q;
+    count_t snapshot_late_q;
+    count_t snapshot_useless_q;
+    product_t high_product_q;
+    product_t low_product_q;
+    product_t late_product_q;
+    logic sampled_q;
+    logic accurate_q;
+    logic inaccurate_q;
+    logic lagging_q;
+    logic snapshot_sampled_q;
+
+    always_ff @(posedge clk_i) begin
+      if (count_end_q) begin
+        snapshot_sampled_q <= reached;
+        snapshot_issued_q <= issued_total;
+        snapshot_useful_q <= useful_total;
+        snapshot_late_q <= late_total;
+        snapshot_useless_q <= useless_total;
+      end
+      if (snapshot_valid_q) begin
+        high_product_q <= ProductW'(accuracy_high_q) * ProductW'(snapshot_issued_q);
+        low_product_q  <= ProductW'(accuracy_low_q) * ProductW'(snapshot_issued_q);
+        late_product_q <= ProductW'(lateness_q) * ProductW'(snapshot_useful_q);
+      end
+      if (product_valid_q) begin
+        sampled_q <= snapshot_sampled_q;
+        accurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) >= high_product_q;
+        inaccurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) < low_product_q;
+        lagging_q <= snapshot_late_q != '0 && scaled(snapshot_late_q) >= late_product_q;
+      end
+    end
+
+    assign sampled[e] = sampled_q;
+    assign accurate[e] = accurate_q;
+    assign inaccurate[e] = inaccurate_q;
+    assign lagging[e] = lagging_q;
+
+    // Last epoch, published with the levels it produced
+    epoch_engine_t stats_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stats_q <= '0;
+      end else if (decide_valid_q) begin
+        stats_q.issued  <= snapshot_issued_q;
+        stats_q.useful  <= snapshot_useful_q;
+        stats_q.late    <= snapshot_late_q;
+        stats_q.useless <= snapshot_useless_q;
+      end
+    end
+
+    assign engine_stats[e] = stats_q;
   end
 
   // LEVEL RULES
@@ -431,7 +423,7 @@ module apf_feedback
     for (int e = 0; e < NumEngines; e++) begin
       level_now[e]  = level_q[current_q][e];
       level_next[e] = level_now[e];
-      if (EnginesBuilt[e] && adaptive_q[e]) begin
+      if (adaptive_q[e]) begin
         if (level_now[e] > ceiling_q) begin
           level_next[e] = level_now[e] - 1'b1;
         end else if (inaccurate[e] || (sampled[e] && polluting_q && !accurate[e])) begin
@@ -489,7 +481,7 @@ module apf_feedback
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
-      level_status_o[e] = EnginesBuilt[e] ? level_q[current_q][e] : '0;
+      level_status_o[e] = level_q[current_q][e];
     end
   end
 
@@ -544,46 +536,41 @@ module apf_feedback
                      decide_valid_q |-> level_next[e] <= level_now[e] + 1'b1 &&
                                         level_now[e] <= level_next[e] + 1'b1);
 
-    if (EnginesBuilt[e]) begin : g_present
-      epoch_engine_t counts;
-      epoch_engine_t counts_q;
+    epoch_engine_t counts;
+    epoch_engine_t counts_q;
 
-      assign counts = {
-        g_engine[e].g_present.issued_q,
-        g_engine[e].g_present.useful_q,
-        g_engine[e].g_present.late_q,
-        g_engine[e].g_present.useless_q
-      };
+    assign counts = {
+      g_engine[e].issued_q, g_engine[e].useful_q, g_engine[e].late_q, g_engine[e].useless_q
+    };
 
-      always_ff @(posedge clk_i) begin
-        counts_q <= counts;
-      end
+    always_ff @(posedge clk_i) begin
+      counts_q <= counts;
+    end
 
-      a_counts_restart :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       count_end_q && g_engine[e].g_present.reached |=> counts == '0);
+    a_counts_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       count_end_q && g_engine[e].reached |=> counts == '0);
 
-      // Saturated counts stay at the top, so no count of an engine that was not sampled drops.
-      a_counts_carry :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       count_end_q && !g_engine[e].g_present.reached && !restart_q[e] |=>
+    // Saturated counts stay at the top, so no count of an engine that was not sampled drops.
+    a_counts_carry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       count_end_q && !g_engine[e].reached && !restart_q[e] |=>
                        counts.issued >= counts_q.issued && counts.useful >= counts_q.useful &&
                        counts.late >= counts_q.late && counts.useless >= counts_q.useless);
 
-      // After a restart only the events of the write's cycle remain
-      a_counts_restart_on_write :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+    // After a restart only the events of the write's cycle remain
+    a_counts_restart_on_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
                        restart_q[e] |=> counts.issued <= count_t'(1) &&
                                         counts.useful <= count_t'(1) &&
                                         counts.late <= count_t'(1) &&
                                         counts.useless <= count_t'(1));
 
-      a_judged_counts :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       count_end_q |=> g_engine[e].g_present.snapshot_sampled_q ==
-                                       (g_engine[e].g_present.snapshot_issued_q >=
+    a_judged_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       count_end_q |=> g_engine[e].snapshot_sampled_q ==
+                                       (g_engine[e].snapshot_issued_q >=
                                         EpochCountW'(min_samples_q)));
-    end
   end
 
   a_stats_with_levels :

@@ -23,7 +23,6 @@ package apf_pkg;
   localparam int unsigned DegW = 4;  // degree 1..8
   localparam int unsigned MaxDistance = 64;
   localparam int unsigned MaxDegree = 8;
-  localparam logic [NumEngines-1:0] EnginesBuilt = 4'b1111;
   localparam logic [NumEngines-1:0] EnginesOnAtReset = 4'b1111;
 
   // ISSUE SIDE
@@ -132,10 +131,10 @@ package apf_pkg;
 
   // ENUMS
   typedef enum logic [1:0] {
-    AccHit    = 2'd0,
-    AccMiss   = 2'd1,
-    AccPfHit  = 2'd2,
-    AccRsvd   = 2'd3
+    AccHit   = 2'd0,
+    AccMiss  = 2'd1,
+    AccPfHit = 2'd2,
+    AccRsvd  = 2'd3
   } access_e;
 
   typedef enum logic [1:0] {
@@ -151,19 +150,19 @@ package apf_pkg;
   } fill_e;
 
   typedef enum logic [1:0] {
-    FbFillDone     = 2'd0,
-    FbLateMerge    = 2'd1,
-    FbFirstUse     = 2'd2,
-    FbEvictUnused  = 2'd3
+    FbFillDone    = 2'd0,
+    FbLateMerge   = 2'd1,
+    FbFirstUse    = 2'd2,
+    FbEvictUnused = 2'd3
   } fb_kind_e;
 
   // PORT STRUCTS
   typedef struct packed {
-    logic             valid;
-    logic [PcW-1:0]   pc;
-    logic [PaW-1:0]   addr;
-    access_e          kind;
-    logic             large_page;
+    logic           valid;
+    logic [PcW-1:0] pc;
+    logic [PaW-1:0] addr;
+    access_e        kind;
+    logic           large_page;
   } train_lane_t;
 
   typedef struct packed {
@@ -184,31 +183,31 @@ package apf_pkg;
 
   // INTERNAL STRUCTS
   typedef struct packed {
-    logic             valid;
-    logic [PcW-1:0]   pc;
-    logic [PaW-1:0]   addr;
-    access_e          kind;
-    logic             large_page;
-    logic             gen;  // level generation stamp
-    logic             covered;  // the stride engine covers it
+    logic           valid;
+    logic [PcW-1:0] pc;
+    logic [PaW-1:0] addr;
+    access_e        kind;
+    logic           large_page;
+    logic           gen;         // level generation stamp
+    logic           covered;     // the stride engine covers it
   } obs_t;
 
   typedef struct packed {
-    logic [PaW-1:0]           addr;  // first candidate, bytes
-    logic signed [StrideW-1:0] step;  // bytes between candidates
-    logic [DegW-1:0]          count;  // 1..8
-    logic [LineW-1:0]         trigger_line;
-    logic                     region_2m;
-    logic [ConfW-1:0]         conf;
-    fill_e                    fill;
-    engine_e                  source;
+    logic [PaW-1:0]            addr;          // first candidate, bytes
+    logic signed [StrideW-1:0] step;          // bytes between candidates
+    logic [DegW-1:0]           count;         // 1..8
+    logic [LineW-1:0]          trigger_line;
+    logic                      region_2m;
+    logic [ConfW-1:0]          conf;
+    fill_e                     fill;
+    engine_e                   source;
   } burst_t;
 
   typedef struct packed {
     logic [LineW-1:0] line;
     logic [LineW-1:0] trigger_line;
     logic             region_2m;
-    logic             no_limit;  // recorded lines, no region check
+    logic             no_limit;      // recorded lines, no region check
     logic [ConfW-1:0] conf;
     fill_e            fill;
     engine_e          source;
@@ -222,10 +221,10 @@ package apf_pkg;
   } level_row_t;
 
   typedef struct packed {
-    logic                            enable;  // already ANDed with the global enable
-    logic                            adaptive;
-    level_row_t                      static_row;
-    level_row_t [NumLevels-1:0]      rows;
+    logic                       enable;      // already ANDed with the global enable
+    logic                       adaptive;
+    level_row_t                 static_row;
+    level_row_t [NumLevels-1:0] rows;
   } engine_cfg_t;
 
   // Static row, or the row of the level, with levels above the top one read as the top one
@@ -236,25 +235,25 @@ package apf_pkg;
   endfunction
 
   typedef struct packed {
-    engine_cfg_t [NumEngines-1:0]     engine;
-    logic                             region_2m;
-    logic [OutstandW-1:0]             cap;
-    logic [ConfW-1:0]                 l2_fill_threshold;
-    logic [SampleShiftW-1:0]          llc_sample;
-    logic [AgeW-1:0]                  age_limit;
-    logic [AgeW-1:0]                  inflight_timeout;
-    logic [EpochW-1:0]                epoch_length;
-    logic [FracW-1:0]                 accuracy_high;
-    logic [FracW-1:0]                 accuracy_low;
-    logic [FracW-1:0]                 lateness;
-    logic [FracW-1:0]                 pollution;
-    logic [MinSamplesW-1:0]           min_samples;
-    logic [SampleShiftW-1:0]          level0_shift;
-    logic [PollClearW-1:0]            poll_clear_interval;
-    logic [NumMesh-1:0][LevelW-1:0]   mesh_ceiling;
-    logic [ConfW-1:0]                 stride_conf_threshold;
-    logic [DistW-1:0]                 stream_window;
-    logic [ConfW-1:0]                 stream_confirmations;
+    engine_cfg_t [NumEngines-1:0]   engine;
+    logic                           region_2m;
+    logic [OutstandW-1:0]           cap;
+    logic [ConfW-1:0]               l2_fill_threshold;
+    logic [SampleShiftW-1:0]        llc_sample;
+    logic [AgeW-1:0]                age_limit;
+    logic [AgeW-1:0]                inflight_timeout;
+    logic [EpochW-1:0]              epoch_length;
+    logic [FracW-1:0]               accuracy_high;
+    logic [FracW-1:0]               accuracy_low;
+    logic [FracW-1:0]               lateness;
+    logic [FracW-1:0]               pollution;
+    logic [MinSamplesW-1:0]         min_samples;
+    logic [SampleShiftW-1:0]        level0_shift;
+    logic [PollClearW-1:0]          poll_clear_interval;
+    logic [NumMesh-1:0][LevelW-1:0] mesh_ceiling;
+    logic [ConfW-1:0]               stride_conf_threshold;
+    logic [DistW-1:0]               stream_window;
+    logic [ConfW-1:0]               stream_confirmations;
   } settings_t;
 
   typedef struct packed {
@@ -265,10 +264,10 @@ package apf_pkg;
 
   // EVENTS TO THE COUNTERS
   typedef struct packed {
-    logic [1:0]                   demand;  // 0..2 accesses this cycle
-    logic [1:0]                   filtered;
-    logic [NumEngines-1:0][1:0]   intake_drop;
-    logic                         epoch;
+    logic [1:0]                 demand;       // 0..2 accesses this cycle
+    logic [1:0]                 filtered;
+    logic [NumEngines-1:0][1:0] intake_drop;
+    logic                       epoch;
   } train_events_t;
 
   typedef struct packed {
@@ -277,16 +276,16 @@ package apf_pkg;
   } burst_events_t;
 
   typedef struct packed {
-    logic [NumEngines-1:0] issued;  // handshakes by source
-    logic [NumEngines-1:0] queue_full_drop;
-    logic [NumEngines-1:0] queue_replace;
-    logic [QueueAgeOutW-1:0] queue_age_out;  // entries aged out this cycle
-    logic                  spurious;
-    logic [OutstandW-1:0]  timeout;  // entries timed out this cycle
+    logic [NumEngines-1:0]   issued;           // handshakes by source
+    logic [NumEngines-1:0]   queue_full_drop;
+    logic [NumEngines-1:0]   queue_replace;
+    logic [QueueAgeOutW-1:0] queue_age_out;    // entries aged out this cycle
+    logic                    spurious;
+    logic [OutstandW-1:0]    timeout;          // entries timed out this cycle
   } issue_events_t;
 
   typedef struct packed {
-    logic [1:0] sweep_drop;  // accesses dropped while the table sweep runs
+    logic [1:0] sweep_drop;    // accesses dropped while the table sweep runs
     logic       pattern_drop;  // pattern write dropped at a full buffer
   } table_events_t;
 

@@ -111,7 +111,7 @@ module apf_regs
 
   // STATE
   logic global_enable_q;
-  logic [NumEngines-1:0] engine_enable_q;  // CTRL bits, absent engines held at zero
+  logic [NumEngines-1:0] engine_enable_q;  // CTRL bits
   logic timeout_q;
   cmd_t cmd_q;
   settings_t settings_q;
@@ -151,16 +151,12 @@ module apf_regs
     mapped = 1'b0;
     if (paddr_i[1:0] == 2'b00 && !paddr_i[11]) begin
       unique case (area)
-        AreaGlobal:
-        mapped = !paddr_i[7] && (paddr_i[6:2] <= 5'(RegStride) ||
-                                 (paddr_i[6:2] == 5'(RegStream) && EnginesBuilt[EngStream]));
-        AreaEngine: mapped = !paddr_i[7] && row_index < 3'(NumRows) && EnginesBuilt[block_engine];
-        AreaEngineCounter:
-        mapped = counter_index < 4'(NumEngineCounters) && EnginesBuilt[counter_engine];
+        AreaGlobal: mapped = !paddr_i[7] && paddr_i[6:2] <= 5'(RegStream);
+        AreaEngine: mapped = !paddr_i[7] && row_index < 3'(NumRows);
+        AreaEngineCounter: mapped = counter_index < 4'(NumEngineCounters);
         AreaGlobalCounter: mapped = paddr_i[7:2] < 6'(NumGlobalCounters);
         AreaEpoch:
-        mapped = (paddr_i[7:6] == 2'b00 && EnginesBuilt[epoch_engine]) ||
-                 (epoch_global_area && paddr_i[3:2] < 2'(NumEpochGlobals));
+        mapped = paddr_i[7:6] == 2'b00 || (epoch_global_area && paddr_i[3:2] < 2'(NumEpochGlobals));
         default: mapped = 1'b0;
       endcase
     end
@@ -220,11 +216,11 @@ module apf_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       global_enable_q <= 1'b1;
-      engine_enable_q <= EnginesBuilt & EnginesOnAtReset;
+      engine_enable_q <= EnginesOnAtReset;
       settings_q.region_2m <= 1'b1;
     end else if (write_ctrl) begin
       global_enable_q <= pwdata_i[0];
-      engine_enable_q <= pwdata_i[7:4] & EnginesBuilt;
+      engine_enable_q <= pwdata_i[7:4];
       settings_q.region_2m <= pwdata_i[1];
     end
   end
@@ -287,45 +283,34 @@ module apf_regs
   // ENGINE SETTINGS
   // The enable in the settings is the engine's own CTRL bit ANDed with the global enable.
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
-    if (EnginesBuilt[e]) begin : g_present
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        settings_q.engine[e].enable   <= EnginesOnAtReset[e];
+        settings_q.engine[e].adaptive <= 1'b1;
+      end else if (write_ctrl) begin
+        settings_q.engine[e].enable   <= pwdata_i[4+e] && pwdata_i[0];
+        settings_q.engine[e].adaptive <= pwdata_i[8+e];
+      end
+    end
+
+    logic write_block;
+
+    assign write_block = write && area == AreaEngine && block_engine == e;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        settings_q.engine[e].static_row <= RowReset[0];
+      end else if (write_block && row_index == '0) begin
+        settings_q.engine[e].static_row <= write_row;
+      end
+    end
+
+    for (genvar l = 0; l < NumLevels; l++) begin : g_level
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          settings_q.engine[e].enable   <= EnginesOnAtReset[e];
-          settings_q.engine[e].adaptive <= 1'b1;
-        end else if (write_ctrl) begin
-          settings_q.engine[e].enable   <= pwdata_i[4+e] && pwdata_i[0];
-          settings_q.engine[e].adaptive <= pwdata_i[8+e];
-        end
-      end
-
-      logic write_block;
-
-      assign write_block = write && area == AreaEngine && block_engine == e;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          settings_q.engine[e].static_row <= RowReset[0];
-        end else if (write_block && row_index == '0) begin
-          settings_q.engine[e].static_row <= write_row;
-        end
-      end
-
-      for (genvar l = 0; l < NumLevels; l++) begin : g_level
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            settings_q.engine[e].rows[l] <= RowReset[l+1];
-          end else if (write_block && row_index == 3'(l + 1)) begin
-            settings_q.engine[e].rows[l] <= write_row;
-          end
-        end
-      end
-    end else begin : g_absent
-      always_comb begin
-        settings_q.engine[e].enable = 1'b0;
-        settings_q.engine[e].adaptive = 1'b0;
-        settings_q.engine[e].static_row = RowReset[0];
-        for (int l = 0; l < NumLevels; l++) begin
-          settings_q.engine[e].rows[l] = RowReset[l+1];
+          settings_q.engine[e].rows[l] <= RowReset[l+1];
+        end else if (write_block && row_index == 3'(l + 1)) begin
+          settings_q.engine[e].rows[l] <= write_row;
         end
       end
     end
@@ -384,7 +369,7 @@ module apf_regs
   always_comb begin
     levels_word = '0;
     for (int e = 0; e < NumEngines; e++) begin
-      if (EnginesBuilt[e]) levels_word[4*e+:LevelW] = level_status_i[e];
+      levels_word[4*e+:LevelW] = level_status_i[e];
     end
   end
 
@@ -424,7 +409,7 @@ module apf_regs
       AreaGlobal: begin
         unique case (global_reg)
           RegId: read_data = IdValue;
-          RegHwcfg: read_data = ApbDataW'(EnginesBuilt);
+          RegHwcfg: read_data = ApbDataW'({NumEngines{1'b1}});  // every engine present
           RegCtrl: read_data = ctrl_word;
           RegStatus: read_data = ApbDataW'({timeout_q, sweep_busy_i, 2'b00, outstanding_i});
           RegLevels: read_data = levels_word;
@@ -506,18 +491,10 @@ module apf_regs
       write_global && global_reg == RegCmd
   ));
 
-  a_absent_off :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (engine_enable_q & ~EnginesBuilt) == '0);
-
   for (genvar e = 0; e < NumEngines; e++) begin : g_enable_check
     a_enable_and :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      settings_o.engine[e].enable == (engine_enable_q[e] && global_enable_q));
-
-    if (!EnginesBuilt[e]) begin : g_absent
-      a_absent_adaptive :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !settings_o.engine[e].adaptive);
-    end
   end
 
   a_global_range :

@@ -57,7 +57,7 @@ module apf_top
   obs_t [NumLanes-1:0] lanes_s0;
   obs_t [NumLanes-1:0] stride_obs;
   logic [NumLanes-1:0] epoch_end;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the engines that join the block later
+  /* verilator lint_off UNUSEDSIGNAL */  // the stride engine takes the lanes, not an intake FIFO
   obs_t [NumEngines-1:0][1:0] intake;
   logic [NumEngines-1:0][1:0] intake_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,9 +89,7 @@ module apf_top
   // STRIDE ENGINE
   logic  [NumEngines-1:0] cand_valid;
   cand_t [NumEngines-1:0] cand;
-  /* verilator lint_off UNUSEDSIGNAL */  // absent engines take no candidates
   logic  [NumEngines-1:0] cand_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   apf_stride #(
       .Cfg(Cfg)
@@ -267,10 +265,6 @@ module apf_top
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> !$isunknown(
       {pready_o, pslverr_o}
   ));
-
-  a_absent_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !issue_valid_o || EnginesBuilt[issue_o.source]);
 `endif
 
 endmodule

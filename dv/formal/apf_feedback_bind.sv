@@ -11,28 +11,28 @@ bind apf_feedback apf_feedback_props u_feedback_props (
     .level_status_o(level_status_o),
     .count_end_i(count_end_q),
     .reached_i({
-      g_engine[3].g_present.reached,
-      g_engine[2].g_present.reached,
-      g_engine[1].g_present.reached,
-      g_engine[0].g_present.reached
+      g_engine[3].reached,
+      g_engine[2].reached,
+      g_engine[1].reached,
+      g_engine[0].reached
     }),
     .write_restart_i(restart_q),
     .counts_i({
-      g_engine[3].g_present.issued_q,
-      g_engine[3].g_present.useful_q,
-      g_engine[3].g_present.late_q,
-      g_engine[3].g_present.useless_q,
-      g_engine[2].g_present.issued_q,
-      g_engine[2].g_present.useful_q,
-      g_engine[2].g_present.late_q,
-      g_engine[2].g_present.useless_q,
-      g_engine[1].g_present.issued_q,
-      g_engine[1].g_present.useful_q,
-      g_engine[1].g_present.late_q,
-      g_engine[1].g_present.useless_q,
-      g_engine[0].g_present.issued_q,
-      g_engine[0].g_present.useful_q,
-      g_engine[0].g_present.late_q,
-      g_engine[0].g_present.useless_q
+      g_engine[3].issued_q,
+      g_engine[3].useful_q,
+      g_engine[3].late_q,
+      g_engine[3].useless_q,
+      g_engine[2].issued_q,
+      g_engine[2].useful_q,
+      g_engine[2].late_q,
+      g_engine[2].useless_q,
+      g_engine[1].issued_q,
+      g_engine[1].useful_q,
+      g_engine[1].late_q,
+      g_engine[1].useless_q,
+      g_engine[0].issued_q,
+      g_engine[0].useful_q,
+      g_engine[0].late_q,
+      g_engine[0].useless_q
     })
 );
