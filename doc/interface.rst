@@ -457,68 +457,73 @@ Correlation engine
 
 The correlation engine records which miss followed which and replays the
 recorded successors when a miss repeats, as a pointer-chasing loop does. It
-takes misses and prefetch hits. Its successor table has 4,096 direct-mapped
-entries in a one-port SRAM, indexed by a 12-bit hash of the line and tagged
-with line bits 23:12. The index is the remainder of the 46-bit line, taken as
-a polynomial over GF(2), modulo P(x) = x^12 + x^6 + x^4 + x + 1. It is the
-exclusive or of ``r(b)`` = x^b mod P over every set bit ``b`` of the line::
+takes misses and prefetch hits. Its successor table holds 4,096 entries as
+2,048 sets of two ways in a one-port SRAM, one row a set, so a read or a write
+moves a whole set. The set of a line ``L`` (the 46-bit line address) and its
+tag are::
 
-    index(L) = XOR of r(b) over every b in 0..45 with L[b] = 1
-    r(b)     = 12'b1 << b                                          for b < 12
-    r(b + 1) = {r(b)[10:0], 1'b0} ^ (r(b)[11] ? 12'h053 : 12'h000)
-    tag(L)   = L[23:12]
+    index(L) = L mod 2047                    (0 to 2046, set 2047 is never used)
+    tag(L)   = L[31:11]
 
-P is primitive and x does not divide it, so any 12 consecutive line bits map
-one to one onto the 4,096 entries. Up to 4,096 nodes placed a power of two
-apart (a column walk at a power-of-two pitch, or a list laid out to share L2
-sets) therefore get distinct entries when their line numbers differ only in 12
-consecutive bits, which holds when the run does not straddle a multiple of
-4,096 times the pitch. A table with fewer entries is indexed by the low bits of
-the same ``index(L)``.
-
-A run that straddles such a multiple carries into the higher line bits. The
-index is linear, so every node past the boundary has its index changed by one
-fixed value, and the two halves of the run can share entries. For example a
-2,048-line pool from ``0x007F0000`` to ``0x0080FFFF`` straddles 8 MiB, and its
-2,048 nodes share 1,024 entries. Every linear 12-bit index has such
-boundaries. With this polynomial a 2,048-line pool centred on the boundary
-loses half its entries at odd multiples of 8 MiB, 256 MiB, 512 MiB, 1 GiB,
-2 GiB, 32 GiB, 1 TiB, 2 TiB, 4 TiB and 128 TiB. A pool placed off centre
-loses fewer, and can also lose some entries at other multiples of 256 KiB.
+Because 2^11 is 1 modulo 2047, ``index`` is the end-around-carry sum of the
+line's 11-bit chunks, which the hardware adds without a divider. The index is
+not linear over GF(2), and it maps lines at any pitch ``p`` onto
+``2047 / gcd(p, 2047)`` sets before it repeats. Every run of up to 2,047 lines
+that are contiguous or a power of two apart therefore gets distinct sets,
+wherever the run lies, and a run that straddles any boundary is treated like
+any other. The pitches that share sets are the multiples of 23 lines (1,472
+bytes, 89 sets) and of 89 lines (5,696 bytes, 23 sets), because 2047 = 23 x 89.
+A list whose nodes lie at random lines fills the sets as random keys do, and
+with two ways about 10% of a 2,048-node list finds its set full. Two lines
+with the same index and tag are treated as one line. They differ in line bits
+45:32, or they are the lines 0 and 2,047 of one 2,048-line block.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
-``succ1`` with its own valid bit (the previous different successor). A
-64-entry history holds the lines of the last accesses the engine applied,
-newest first. Reset and flush empty the history.
+``succ1`` with its own valid bit (the previous different successor). A set
+also holds ``mru``, the way that was written last. A 64-entry history holds the
+lines of the last accesses the engine applied, newest first. Reset and flush
+empty the history.
 
 Each access with line ``M`` is applied in FIFO order, with distance ``D`` and
 degree ``G`` from the engine's settings::
 
     # predict
-    e = entry(index(M))
-    if e.valid and e.tag == tag(M):
+    s = set(index(M))
+    e = the way of s that is valid with tag == tag(M), way 0 first
+    if there is such a way:
         candidates: e.succ0, then e.succ1 when G >= 2, e.succ1 is valid
                     and e.succ1 != e.succ0
     # train
     if the history holds at least D lines:
         P = the line D places back in the history (D = 1 is the last one)
-        e = entry(index(P))
-        if e.valid and e.tag == tag(P):
-            if e.succ0 != M: e.succ1 = e.succ0; e.succ1.valid = 1; e.succ0 = M
+        s = set(index(P))
+        w = the way of s that is valid with tag == tag(P), way 0 first
+        if there is such a way:
+            if s.way[w].succ0 != M:
+                s.way[w].succ1 = s.way[w].succ0; s.way[w].succ1.valid = 1
+                s.way[w].succ0 = M
         else:
-            e = {valid, tag(P), succ0 = M, succ1 not valid}
-        write e at index(P)
+            w = way 0 if it is not valid, else way 1 if it is not valid,
+                else the way that is not s.mru
+            s.way[w] = {valid, tag(P), succ0 = M, succ1 not valid}
+        s.mru = w
+        write s at index(P)
     push M into the history
+
+A prediction does not change ``mru``, so the way that is kept is the one
+trained last, and a line that keeps predicting without training ages out.
 
 The prediction of an access sees the training writes of every earlier access,
 and its own training write comes after it. Degrees above 2 act as 2, because
-an entry holds two successors. Level-0 sampling applies as for the stride
+an entry holds two successors. With the reset rows the correlation engine
+proposes ``succ0`` alone at levels 0 and 1 and both successors from level 2 up,
+so no level proposes more than the level above it. Level-0 sampling applies as for the stride
 engine, to a prediction with at least one candidate. Candidates carry
 confidence 1 and are recorded lines, so they get no page or region check.
 
-An access needs two SRAM slots (read entry(M), write entry(P)) at distance 1,
-where entry(P) was read as P's own prediction, and three (read entry(M), read
-entry(P), write entry(P)) at larger distances. An access presented in port
+An access needs two SRAM slots (read set(M), write set(P)) at distance 1,
+where set(P) was read as P's own prediction, and three (read set(M), read
+set(P), write set(P)) at larger distances. An access presented in port
 cycle ``p`` leaves the intake FIFO in cycle ``c = max(p + 4, c' + s')``, where
 ``c'`` is the cycle in which the access ahead of it left and ``s'`` is 2 when
 that access was applied at distance 1, 3 when it was applied at a larger
@@ -540,17 +545,17 @@ Table sweep
 ~~~~~~~~~~~
 
 The pattern history table and the successor table are not reset. A hardware
-sweep clears every entry, one a cycle, after reset and after a flush. The
-spatial sweep takes 2,048 cycles and the correlation sweep 4,096. After reset
-both sweeps run in cycles 0 to N - 1, where cycle 0 is the first cycle after
-reset. After a flush that acts in cycle ``f`` they run in cycles ``f`` to
-``f + N - 1``. The flush also clears the active generation table, empties the
-write buffer and the correlation history, and ends every access of the two
-engines that left its FIFO before cycle ``f``, so such an access writes
-nothing after the sweep. While its sweep runs, an engine drops every access
-that leaves its intake FIFO, also while the engine is disabled, and counts it in
-its intake drops. ``STATUS`` bit
-8 is set while either sweep runs.
+sweep clears the pattern history table one entry a cycle and the successor
+table one set a cycle, after reset and after a flush. Each sweep takes N =
+2,048 cycles. After reset both sweeps run in cycles 0 to N - 1, where cycle 0
+is the first cycle after reset. After a flush that acts in cycle ``f`` they
+run in cycles ``f`` to ``f + N - 1``. The flush also clears the active
+generation table, empties the write buffer and the correlation history, and
+ends every access of the two engines that left its FIFO before cycle ``f``, so
+such an access writes nothing after the sweep. While its sweep runs, an engine
+drops every access that leaves its intake FIFO, also while the engine is
+disabled, and counts it in its intake drops. ``STATUS`` bit 8 is set while
+either sweep runs.
 
 Levels and settings
 ~~~~~~~~~~~~~~~~~~~
@@ -710,10 +715,10 @@ the end of any cycle in which the inserts since the last clear reach the
 programmed clear interval ``N`` (so lowering ``N`` below the current count
 clears it at once). An insert in a clearing cycle is lost and is not counted.
 
-At the end of each epoch every adaptive engine is judged on
-its counts as carried, with the settings in force for the boundary access and
-thresholds in 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt``
-lateness, ``Tp`` pollution, ``S`` minimum samples)::
+At the end of each epoch every adaptive engine is judged on its counts as
+carried, with the settings in force for the boundary access and thresholds in
+1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt`` lateness, ``Tp``
+pollution, ``S`` minimum samples)::
 
     sampled    = I >= S
     accurate   = sampled and U * 256 >= Th * I
@@ -721,13 +726,50 @@ lateness, ``Tp`` pollution, ``S`` minimum samples)::
     late       = La > 0 and La * 256 >= Tt * U
     polluting  = P > 0 and P * 256 >= Tp * M
     ceiling    = mesh ceiling of the highest mesh load seen in cycles of the epoch
+    fell       = level < previous          (previous: the level before the last epoch end)
+    waited     = level > 0 or Z >= 2^(F+1) (Z and F below, Z as updated at this end)
 
     if level > ceiling:                                   level - 1
     elif inaccurate or (sampled and polluting and not accurate):
                                                           max(level - 1, 0)
-    elif accurate and (late or level == 0) and level < ceiling:
-                                                          level + 1
+    elif accurate and (late or level == 0) and level < ceiling
+         and not fell and waited:                         level + 1
+    elif not sampled and level > 1:                       level - 1
     else:                                                 level
+
+Every engine also keeps ``Z``, the number of consecutive epoch ends at which it
+stood at level 0 (0 to 64, saturating), and ``F``, its backoff (0 to 5). At
+each epoch end at which an adaptive engine is judged, before its new level is
+chosen, ``Z`` becomes ``min(Z + 1, 64)`` when the engine stands at level 0 and
+0 otherwise. After the new level is chosen, ``F`` changes only when the engine
+climbed from level 0 at the previous epoch end (``previous`` = 0 and ``level``
+= 1): it becomes ``min(F + 1, 5)`` when the new level is 0 and 0 otherwise.
+Reset clears ``Z`` and ``F``, and nothing else does. Static engines keep them as
+they are. ``previous`` is the engine's level before the last epoch end. After
+reset, and for an engine that was static at the last epoch end, it equals the
+current level.
+
+The rules work as follows:
+
+* A level moves at most one step an epoch and stays within 0 to 4. Static
+  engines are counted but never moved. The reset level is 2.
+* An inaccurate engine falls one level an epoch. An accurate engine climbs when
+  it is late, below its ceiling.
+* An engine at level 0 that is accurate climbs even when it is not late,
+  because at level 0 it issues too little to be late.
+* An engine that fell at the last epoch end does not climb at this one. The
+  first uses of the requests it issued at the higher level arrive during the
+  epoch after the fall and count in ``U``, so the epoch looks more accurate
+  than the new level is.
+* An engine climbs from level 0 only after standing there for two epoch ends.
+  A climb from level 0 that is undone at the next epoch end doubles that wait
+  (2, 4, 8 up to 64 epoch ends), and a climb that holds resets it to two. An engine that is accurate at level 0 only because level 0 issues
+  little would otherwise swing between levels 0 and 1 every other epoch.
+* An engine with too few samples to be judged falls one level an epoch, down
+  to level 1. An engine that first issues several epochs after reset, or after
+  a quiet spell, then starts from level 1 rather than from the level it held
+  without evidence. It stops at level 1, so a pattern that recurs after a long
+  gap (a list walked again) is still prefetched at a useful rate.
 
 Useless counts do not enter the rules. An evicted unused line already counts
 against accuracy, because it was issued and never became useful, and counting
@@ -736,12 +778,8 @@ it again would punish an engine twice for one line.
 An engine whose every candidate fills the LLC only (its row's L2-fill bit is
 clear, or the L2-fill threshold is above every confidence it gives) counts
 ``I`` only through LLC sampling. With LLC sampling off (``n`` = 0) its ``I``
-stays 0, so it is never sampled and only the mesh ceiling can move its level.
-
-A level moves at most one step an epoch and stays within 0 to 4. An engine at
-level 0 that is accurate climbs even when it is not late, because at level 0
-it issues too little to be late. Static engines are counted but never moved.
-The reset level is 2.
+stays 0, so it is never sampled, falls to level 1 and is otherwise moved only by
+the mesh ceiling.
 
 New levels take effect from the 16th demand access after the boundary. The
 front end stamps every access with a level generation, which changes at the
@@ -801,8 +839,8 @@ the last column.
      - 4
      - 2
    * - Successor table
-     - 4,096
-     - 64
+     - 2,048 sets of 2 ways
+     - 32 sets of 2 ways
    * - Correlation history
      - 64
      - 8
@@ -827,13 +865,14 @@ table widens its tag to keep the dropped index bits:
   ``w`` sets ``b[1]`` to ``1 - w``, as the tree rule gives for one level.
 * Pattern history table: ``index = {h[0], t}``, the low 6 bits of the full
   index, with ``tag = h[10:6]``.
-* Successor table: bits 5:0 of ``index(L)``, with ``tag(L) = L[23:12]``.
+* Successor table: 32 sets of two ways, ``set = index(L) mod 32`` (bits 4:0
+  of ``index(L)``), with ``tag(L) = L[31:11]``.
 * Pollution filter: bits 7:0 of the 12-bit line hash.
 
 The pattern history and successor tables keep their full-size tags, so the
 index bits that a reduced build drops are in neither index nor tag. Lines
 whose full indices differ only in those bits share an entry and hit on each
-other's tag (64 lines one per 4 KiB page share one successor entry, and PCs
+other's tag (lines 32 apart in one 2,048-line block share a successor set, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
 yields a wrong candidate and nothing else.
 
@@ -842,8 +881,8 @@ the reset clear interval it is nearly full before it is cleared, so the reset
 pollution threshold marks an epoch as polluting on aliasing alone. A test of
 the throttle on a reduced build programs a clear interval of 64 or less.
 
-Both table sweeps take 64 cycles. A pattern write buffer that holds 3 writes
-after an insert drops its oldest, so a burst of allocations at one a cycle
+The spatial sweep takes 64 cycles and the correlation sweep 32. A pattern
+write buffer that holds 3 writes after an insert drops its oldest, so a burst of allocations at one a cycle
 keeps the last two of its writes.
 
 The in-flight table bounds the outstanding count as well as the cap does.
@@ -947,7 +986,7 @@ Global registers
    * - 0x028
      - ``FBCTL``
      - RW
-     - 9:0 minimum samples (32, 1 to 1023); 14:12 level-0 shift ``k`` (3, 0
+     - 9:0 minimum samples (32, 1 to 1023); 14:12 level-0 shift ``k`` (4, 0
        to 7); 31:16 pollution-filter clear interval in inserts (1024, 1 to
        65535)
    * - 0x02C
@@ -985,7 +1024,8 @@ distance (1 to 64), 11:8 degree (1 to 8), 16 L2 fill.
      - ``LEVEL0`` to ``LEVEL4``
      - RW
      - (4, 1), (8, 2), (16, 4), (32, 6), (64, 8) as (distance, degree), L2
-       fill 1
+       fill 1, except the correlation engine's ``LEVEL1``, which resets to
+       (8, 1)
 
 Counters
 ~~~~~~~~
@@ -1110,7 +1150,8 @@ Reset
 While ``rst_ni`` is low no port takes a transfer: training lanes and feedback
 events are ignored, ``issue_valid_o`` is low and ``PREADY`` is low. Every
 control field, valid bit, pointer, counter and setting returns to its reset
-value, levels return to 2, and the stride table, the stream trackers, the
+value, levels return to 2 with their level-0 counts ``Z`` and backoffs ``F``
+at 0, and the stride table, the stream trackers, the
 active generation table, the correlation history, the filters, the queues and
 the in-flight table are empty. The table sweep starts in the first cycle after
 reset. Table data is not reset and is qualified by
