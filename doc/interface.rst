@@ -462,19 +462,25 @@ takes misses and prefetch hits. Its successor table holds 4,096 entries as
 moves a whole set. The set of a line ``L`` (the 46-bit line address) and its
 tag are::
 
-    index(L) = L mod 2047                    (0 to 2046, set 2047 is never used)
+    index(L) = L mod 2047                    (0 to 2046)
     tag(L)   = L[31:11]
 
-Because 2^11 is 1 modulo 2047, ``index`` is the end-around-carry sum of the
-line's 11-bit chunks, which the hardware adds without a divider. The index is
-not linear over GF(2), and it maps lines at any pitch ``p`` onto
-``2047 / gcd(p, 2047)`` sets before it repeats. Every run of up to 2,047 lines
+Set 2047 is never used, so 4,094 of the 4,096 entries hold lines. Because
+2^11 is 1 modulo 2047, ``index`` is the end-around-carry sum of the line's
+11-bit chunks with a sum of 2047 taken as 0, which the hardware adds without a
+divider. The index is not linear over GF(2), and it maps lines at any pitch
+``p`` onto ``2047 / gcd(p, 2047)`` sets before it repeats. Every run of up to 2,047 lines
 that are contiguous or a power of two apart therefore gets distinct sets,
 wherever the run lies, and a run that straddles any boundary is treated like
 any other. The pitches that share sets are the multiples of 23 lines (1,472
-bytes, 89 sets) and of 89 lines (5,696 bytes, 23 sets), because 2047 = 23 x 89.
-A list whose nodes lie at random lines fills the sets as random keys do, and
-with two ways about 10% of a 2,048-node list finds its set full. Two lines
+bytes, 89 sets) and of 89 lines (5,696 bytes, 23 sets), because 2047 = 23 x 89,
+and a pitch of 2,047 lines (64 bytes under 128 KiB) puts every line in one
+set. A list whose nodes lie at random lines fills the sets as random keys do.
+For 2,048 such nodes about 10% find their set full when they are inserted,
+and because the ways of a set are replaced in training order, every node of a
+set that three or more nodes share misses on every pass of a repeated walk.
+That is about 26% of the nodes, so such a list gets about 74% of its second
+pass covered. Two lines
 with the same index and tag are treated as one line. They differ in line bits
 45:32, or they are the lines 0 and 2,047 of one 2,048-line block.
 
@@ -512,6 +518,11 @@ degree ``G`` from the engine's settings::
 
 A prediction does not change ``mru``, so the way that is kept is the one
 trained last, and a line that keeps predicting without training ages out.
+At distance 1 the write of set(P) starts from the set as P's own prediction
+read it, with every write to that set since then applied, P's own training
+write among them when index(P) equals the index of the line before P. It
+therefore equals the set's current content, as at larger distances, where
+set(P) is read again.
 
 The prediction of an access sees the training writes of every earlier access,
 and its own training write comes after it. Degrees above 2 act as 2, because
@@ -718,36 +729,47 @@ clears it at once). An insert in a clearing cycle is lost and is not counted.
 At the end of each epoch every adaptive engine is judged on its counts as
 carried, with the settings in force for the boundary access and thresholds in
 1/256 (``Th`` accuracy high, ``Tl`` accuracy low, ``Tt`` lateness, ``Tp``
-pollution, ``S`` minimum samples)::
+pollution, ``S`` minimum samples). Besides its level, every engine keeps four
+values of its own, all cleared by reset and by nothing else:
 
+* ``Z``, the number of consecutive epoch ends at which it stood at level 0
+  (0 to 64, saturating);
+* ``F``, its backoff (0 to 5);
+* ``H``, set while it is held after a fall;
+* ``R``, set while a climb from level 0 awaits its first judgement.
+
+At an epoch end, an adaptive engine with level ``l`` is judged in three
+steps::
+
+    # 1. level-0 count
+    Z = min(Z + 1, 64) if l == 0 else 0
+
+    # 2. new level
     sampled    = I >= S
     accurate   = sampled and U * 256 >= Th * I
     inaccurate = sampled and U * 256 <  Tl * I
     late       = La > 0 and La * 256 >= Tt * U
     polluting  = P > 0 and P * 256 >= Tp * M
     ceiling    = mesh ceiling of the highest mesh load seen in cycles of the epoch
-    fell       = level < previous          (previous: the level before the last epoch end)
-    waited     = level > 0 or Z >= 2^(F+1) (Z and F below, Z as updated at this end)
+    waited     = Z >= 2^(F+1)
 
-    if level > ceiling:                                   level - 1
+    if l > ceiling:                                       n = l - 1
     elif inaccurate or (sampled and polluting and not accurate):
-                                                          max(level - 1, 0)
-    elif accurate and (late or level == 0) and level < ceiling
-         and not fell and waited:                         level + 1
-    elif not sampled and level > 1:                       level - 1
-    else:                                                 level
+                                                          n = max(l - 1, 0)
+    elif accurate and (late or l == 0) and l < ceiling and not H
+         and (l > 0 or waited):                           n = l + 1
+    elif not sampled and l > 1:                           n = l - 1
+    elif l == 0 and I == 0 and waited and l < ceiling:    n = 1
+    else:                                                 n = l
 
-Every engine also keeps ``Z``, the number of consecutive epoch ends at which it
-stood at level 0 (0 to 64, saturating), and ``F``, its backoff (0 to 5). At
-each epoch end at which an adaptive engine is judged, before its new level is
-chosen, ``Z`` becomes ``min(Z + 1, 64)`` when the engine stands at level 0 and
-0 otherwise. After the new level is chosen, ``F`` changes only when the engine
-climbed from level 0 at the previous epoch end (``previous`` = 0 and ``level``
-= 1): it becomes ``min(F + 1, 5)`` when the new level is 0 and 0 otherwise.
-Reset clears ``Z`` and ``F``, and nothing else does. Static engines keep them as
-they are. ``previous`` is the engine's level before the last epoch end. After
-reset, and for an engine that was static at the last epoch end, it equals the
-current level.
+    # 3. hold, backoff and pending climb, from the values before this end
+    if R and sampled:
+        F = min(F + 1, 5) if inaccurate or (polluting and not accurate) else 0
+    R = 1 if (l == 0 and n == 1) else (0 if sampled else R)
+    H = 1 if n < l else (0 if sampled else H)
+
+The engine takes level ``n``. A static engine keeps its level, ``Z``, ``F``,
+``H`` and ``R``.
 
 The rules work as follows:
 
@@ -757,19 +779,24 @@ The rules work as follows:
   it is late, below its ceiling.
 * An engine at level 0 that is accurate climbs even when it is not late,
   because at level 0 it issues too little to be late.
-* An engine that fell at the last epoch end does not climb at this one. The
-  first uses of the requests it issued at the higher level arrive during the
-  epoch after the fall and count in ``U``, so the epoch looks more accurate
-  than the new level is.
+* An engine that fell cannot climb at the first epoch end at which it is
+  sampled after the fall, and that judgement ends the hold. The first uses of
+  the requests it issued at the higher level arrive after the fall and count
+  in ``U``, carried counts included, so those counts look more accurate than
+  the new level is.
 * An engine climbs from level 0 only after standing there for two epoch ends.
-  A climb from level 0 that is undone at the next epoch end doubles that wait
-  (2, 4, 8 up to 64 epoch ends), and a climb that holds resets it to two. An engine that is accurate at level 0 only because level 0 issues
-  little would otherwise swing between levels 0 and 1 every other epoch.
+  When the first sampled judgement after a climb from level 0 finds the engine
+  inaccurate or polluting, the wait doubles (2, 4, 8 up to 64 epoch ends), and
+  any other sampled judgement resets it to two. An engine that is accurate at
+  level 0 only because level 0 issues little would otherwise swing between
+  levels 0 and 1 every other epoch.
 * An engine with too few samples to be judged falls one level an epoch, down
-  to level 1. An engine that first issues several epochs after reset, or after
-  a quiet spell, then starts from level 1 rather than from the level it held
-  without evidence. It stops at level 1, so a pattern that recurs after a long
-  gap (a list walked again) is still prefetched at a useful rate.
+  to level 1, and an engine at level 0 that has issued nothing since its counts
+  last restarted rises to level 1 once it has waited. An engine that first
+  issues several epochs after reset, or after a quiet spell, therefore starts
+  from level 1 rather than from a level it held without evidence, and a pattern
+  that recurs after a long gap (a list walked again) is still prefetched at a
+  useful rate.
 
 Useless counts do not enter the rules. An evicted unused line already counts
 against accuracy, because it was issued and never became useful, and counting
@@ -872,7 +899,8 @@ table widens its tag to keep the dropped index bits:
 The pattern history and successor tables keep their full-size tags, so the
 index bits that a reduced build drops are in neither index nor tag. Lines
 whose full indices differ only in those bits share an entry and hit on each
-other's tag (lines 32 apart in one 2,048-line block share a successor set, and PCs
+other's tag (lines of one 2,048-line block whose full indices differ by a
+multiple of 32, about 64 lines of each block for each set, share a successor set, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
 yields a wrong candidate and nothing else.
 
@@ -1150,8 +1178,8 @@ Reset
 While ``rst_ni`` is low no port takes a transfer: training lanes and feedback
 events are ignored, ``issue_valid_o`` is low and ``PREADY`` is low. Every
 control field, valid bit, pointer, counter and setting returns to its reset
-value, levels return to 2 with their level-0 counts ``Z`` and backoffs ``F``
-at 0, and the stride table, the stream trackers, the
+value, levels return to 2 with ``Z``, ``F``, ``H`` and ``R`` at 0, and the
+stride table, the stream trackers, the
 active generation table, the correlation history, the filters, the queues and
 the in-flight table are empty. The table sweep starts in the first cycle after
 reset. Table data is not reset and is qualified by

@@ -24,6 +24,10 @@ module apf_feedback
   localparam int unsigned ProductW = EpochCountW + FracW;
   localparam int unsigned LaneCountW = $clog2(NumLanes + 1);
   localparam logic [LevelW-1:0] TopLevel = LevelW'(NumLevels - 1);
+  localparam int unsigned MaxBackoff = 5;
+  localparam int unsigned BackoffW = $clog2(MaxBackoff + 1);
+  localparam int unsigned MaxFloorCount = 2 << MaxBackoff;  // longest wait at level 0
+  localparam int unsigned FloorCountW = $clog2(MaxFloorCount + 1);
 
   typedef logic [EpochCountW-1:0] count_t;
   typedef logic [ProductW-1:0] product_t;
@@ -417,24 +421,68 @@ module apf_feedback
   logic [1:0][NumEngines-1:0][LevelW-1:0] level_q;
   logic current_q;
   logic [NumEngines-1:0][LevelW-1:0] level_now;
+  logic [NumEngines-1:0][LevelW-1:0] level_before;  // level before the last epoch end
   logic [NumEngines-1:0][LevelW-1:0] level_next;
+  logic [NumEngines-1:0][FloorCountW-1:0] floor_count_q;  // Z, epoch ends at level 0
+  logic [NumEngines-1:0][FloorCountW-1:0] floor_count_next;
+  logic [NumEngines-1:0][BackoffW-1:0] backoff_q;  // F
+  logic [NumEngines-1:0][BackoffW-1:0] backoff_next;
+  logic [NumEngines-1:0] fell;
+  logic [NumEngines-1:0] waited;
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
-      level_now[e]  = level_q[current_q][e];
+      level_now[e] = level_q[current_q][e];
+      level_before[e] = level_q[!current_q][e];
+      fell[e] = level_now[e] < level_before[e];
+
+      floor_count_next[e] = '0;
+      if (level_now[e] == '0) begin
+        floor_count_next[e] = (floor_count_q[e] == FloorCountW'(MaxFloorCount)) ?
+            floor_count_q[e] : floor_count_q[e] + 1'b1;
+      end
+      waited[e] = level_now[e] != '0 || floor_count_next[e] >= (FloorCountW'(2) << backoff_q[e]);
+
       level_next[e] = level_now[e];
-      if (adaptive_q[e]) begin
-        if (level_now[e] > ceiling_q) begin
+      if (level_now[e] > ceiling_q) begin
+        level_next[e] = level_now[e] - 1'b1;
+      end else if (inaccurate[e] || (sampled[e] && polluting_q && !accurate[e])) begin
+        if (level_now[e] != '0) begin
           level_next[e] = level_now[e] - 1'b1;
-        end else if (inaccurate[e] || (sampled[e] && polluting_q && !accurate[e])) begin
-          if (level_now[e] != '0) begin
-            level_next[e] = level_now[e] - 1'b1;
-          end
-        end else if (accurate[e] && (lagging[e] || level_now[e] == '0) &&
-                     level_now[e] < ceiling_q && level_now[e] < TopLevel) begin
-          level_next[e] = level_now[e] + 1'b1;
+        end
+      end else if (accurate[e] && (lagging[e] || level_now[e] == '0) &&
+                   level_now[e] < ceiling_q && level_now[e] < TopLevel && !fell[e] && waited[e]) begin
+        level_next[e] = level_now[e] + 1'b1;
+      end else if (!sampled[e] && level_now[e] > LevelW'(1)) begin
+        level_next[e] = level_now[e] - 1'b1;
+      end
+
+      // A climb from level 0 that does not hold doubles the wait before the next one
+      backoff_next[e] = backoff_q[e];
+      if (level_before[e] == '0 && level_now[e] == LevelW'(1)) begin
+        if (level_next[e] == '0) begin
+          backoff_next[e] = (backoff_q[e] == BackoffW'(MaxBackoff)) ? backoff_q[e] :
+              backoff_q[e] + 1'b1;
+        end else begin
+          backoff_next[e] = '0;
         end
       end
+
+      if (!adaptive_q[e]) begin
+        level_next[e] = level_now[e];
+        floor_count_next[e] = floor_count_q[e];
+        backoff_next[e] = backoff_q[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_count_q <= '0;
+      backoff_q <= '0;
+    end else if (decide_valid_q) begin
+      floor_count_q <= floor_count_next;
+      backoff_q <= backoff_next;
     end
   end
 
@@ -531,6 +579,20 @@ module apf_feedback
   end
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine_checks
+    a_backoff_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     backoff_q[e] <= BackoffW'(MaxBackoff) &&
+                     floor_count_q[e] <= FloorCountW'(MaxFloorCount));
+
+    a_no_climb_after_fall :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     decide_valid_q && fell[e] |-> level_next[e] <= level_now[e]);
+
+    a_decay_floor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     decide_valid_q && !sampled[e] && level_now[e] <= ceiling_q |->
+                     level_next[e] >= level_now[e] || level_next[e] >= LevelW'(1));
+
     a_level_one_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      decide_valid_q |-> level_next[e] <= level_now[e] + 1'b1 &&
