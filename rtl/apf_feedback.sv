@@ -292,6 +292,7 @@ module apf_feedback
   logic [NumEngines-1:0] accurate;
   logic [NumEngines-1:0] inaccurate;
   logic [NumEngines-1:0] lagging;
+  logic [NumEngines-1:0] quiet;  // no L2 fill counted since the counts restarted
   epoch_engine_t [NumEngines-1:0] engine_stats;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
@@ -372,6 +373,7 @@ module apf_feedback
     logic accurate_q;
     logic inaccurate_q;
     logic lagging_q;
+    logic quiet_q;
     logic snapshot_sampled_q;
 
     always_ff @(posedge clk_i) begin
@@ -392,6 +394,7 @@ module apf_feedback
         accurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) >= high_product_q;
         inaccurate_q <= snapshot_sampled_q && scaled(snapshot_useful_q) < low_product_q;
         lagging_q <= snapshot_late_q != '0 && scaled(snapshot_late_q) >= late_product_q;
+        quiet_q <= snapshot_issued_q == '0;
       end
     end
 
@@ -399,6 +402,7 @@ module apf_feedback
     assign accurate[e] = accurate_q;
     assign inaccurate[e] = inaccurate_q;
     assign lagging[e] = lagging_q;
+    assign quiet[e] = quiet_q;
 
     // Last epoch, published with the levels it produced
     epoch_engine_t stats_q;
@@ -421,57 +425,67 @@ module apf_feedback
   logic [1:0][NumEngines-1:0][LevelW-1:0] level_q;
   logic current_q;
   logic [NumEngines-1:0][LevelW-1:0] level_now;
-  logic [NumEngines-1:0][LevelW-1:0] level_before;  // level before the last epoch end
   logic [NumEngines-1:0][LevelW-1:0] level_next;
   logic [NumEngines-1:0][FloorCountW-1:0] floor_count_q;  // Z, epoch ends at level 0
   logic [NumEngines-1:0][FloorCountW-1:0] floor_count_next;
   logic [NumEngines-1:0][BackoffW-1:0] backoff_q;  // F
   logic [NumEngines-1:0][BackoffW-1:0] backoff_next;
-  logic [NumEngines-1:0] fell;
+  logic [NumEngines-1:0] held_q;  // H, fell and not sampled since
+  logic [NumEngines-1:0] held_next;
+  logic [NumEngines-1:0] probing_q;  // R, climbed from level 0 and not sampled since
+  logic [NumEngines-1:0] probing_next;
   logic [NumEngines-1:0] waited;
+  logic [NumEngines-1:0] faulty;  // the fall rule's condition
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
       level_now[e] = level_q[current_q][e];
-      level_before[e] = level_q[!current_q][e];
-      fell[e] = level_now[e] < level_before[e];
+      faulty[e] = inaccurate[e] || (sampled[e] && polluting_q && !accurate[e]);
 
       floor_count_next[e] = '0;
       if (level_now[e] == '0) begin
         floor_count_next[e] = (floor_count_q[e] == FloorCountW'(MaxFloorCount)) ?
             floor_count_q[e] : floor_count_q[e] + 1'b1;
       end
-      waited[e] = level_now[e] != '0 || floor_count_next[e] >= (FloorCountW'(2) << backoff_q[e]);
+      waited[e] = floor_count_next[e] >= (FloorCountW'(2) << backoff_q[e]);
 
       level_next[e] = level_now[e];
       if (level_now[e] > ceiling_q) begin
         level_next[e] = level_now[e] - 1'b1;
-      end else if (inaccurate[e] || (sampled[e] && polluting_q && !accurate[e])) begin
+      end else if (faulty[e]) begin
         if (level_now[e] != '0) begin
           level_next[e] = level_now[e] - 1'b1;
         end
       end else if (accurate[e] && (lagging[e] || level_now[e] == '0) &&
-                   level_now[e] < ceiling_q && level_now[e] < TopLevel && !fell[e] && waited[e]) begin
+                   level_now[e] < ceiling_q && level_now[e] < TopLevel && !held_q[e] &&
+                   (level_now[e] != '0 || waited[e])) begin
         level_next[e] = level_now[e] + 1'b1;
       end else if (!sampled[e] && level_now[e] > LevelW'(1)) begin
         level_next[e] = level_now[e] - 1'b1;
+      end else if (level_now[e] == '0 && quiet[e] && waited[e] && ceiling_q != '0) begin
+        level_next[e] = LevelW'(1);
       end
 
-      // A climb from level 0 that does not hold doubles the wait before the next one
+      // A climb from level 0 that its first judgement finds faulty doubles the wait
       backoff_next[e] = backoff_q[e];
-      if (level_before[e] == '0 && level_now[e] == LevelW'(1)) begin
-        if (level_next[e] == '0) begin
+      if (probing_q[e] && sampled[e]) begin
+        if (faulty[e]) begin
           backoff_next[e] = (backoff_q[e] == BackoffW'(MaxBackoff)) ? backoff_q[e] :
               backoff_q[e] + 1'b1;
         end else begin
           backoff_next[e] = '0;
         end
       end
+      probing_next[e] = (level_now[e] == '0 && level_next[e] == LevelW'(1)) ||
+          (probing_q[e] && !sampled[e]);
+      held_next[e] = (level_next[e] < level_now[e]) || (held_q[e] && !sampled[e]);
 
       if (!adaptive_q[e]) begin
         level_next[e] = level_now[e];
         floor_count_next[e] = floor_count_q[e];
         backoff_next[e] = backoff_q[e];
+        probing_next[e] = probing_q[e];
+        held_next[e] = held_q[e];
       end
     end
   end
@@ -480,9 +494,13 @@ module apf_feedback
     if (!rst_ni) begin
       floor_count_q <= '0;
       backoff_q <= '0;
+      held_q <= '0;
+      probing_q <= '0;
     end else if (decide_valid_q) begin
       floor_count_q <= floor_count_next;
       backoff_q <= backoff_next;
+      held_q <= held_next;
+      probing_q <= probing_next;
     end
   end
 
@@ -584,9 +602,10 @@ module apf_feedback
                      backoff_q[e] <= BackoffW'(MaxBackoff) &&
                      floor_count_q[e] <= FloorCountW'(MaxFloorCount));
 
-    a_no_climb_after_fall :
+    a_no_climb_while_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     decide_valid_q && fell[e] |-> level_next[e] <= level_now[e]);
+                     decide_valid_q && held_q[e] |-> level_next[e] <= level_now[e] ||
+                                                     level_now[e] == '0);
 
     a_decay_floor :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -88,6 +88,9 @@ module apf_regs
       '{distance: 7'd4, degree: 4'd1, l2_fill: 1'b1},
       StaticReset
   };
+  // Both successors from degree 2, so level 1 of the correlation engine resets to one
+  localparam level_row_t CorrLevel1Reset = '{distance: 7'd8, degree: 4'd1, l2_fill: 1'b1};
+  localparam int unsigned Level0ShiftReset = 4;
   localparam logic [NumMesh-1:0][LevelW-1:0] MeshCeilingReset = '{3'd1, 3'd2, 3'd4, 3'd4};
 
   // FIELD CHECKS
@@ -238,7 +241,7 @@ module apf_regs
       settings_q.lateness <= FracW'(32);
       settings_q.pollution <= FracW'(64);
       settings_q.min_samples <= MinSamplesW'(32);
-      settings_q.level0_shift <= SampleShiftW'(3);
+      settings_q.level0_shift <= SampleShiftW'(Level0ShiftReset);
       settings_q.poll_clear_interval <= PollClearW'(1024);
       settings_q.mesh_ceiling <= MeshCeilingReset;
       settings_q.stride_conf_threshold <= ConfW'(1);
@@ -308,7 +311,8 @@ module apf_regs
     for (genvar l = 0; l < NumLevels; l++) begin : g_level
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          settings_q.engine[e].rows[l] <= RowReset[l+1];
+          settings_q.engine[e].rows[l] <= (e == EngCorr && l == 1) ? CorrLevel1Reset :
+              RowReset[l+1];
         end else if (write_block && row_index == 3'(l + 1)) begin
           settings_q.engine[e].rows[l] <= write_row;
         end
