@@ -315,3 +315,88 @@ run. The reviewer had the requirements and the changed specification only.
      - low
      - Stated as a limit.
      - None (a programming choice)
+
+Review of the throttle law and the two-way successor table
+----------------------------------------------------------
+
+Two further changes got the same review, from the requirements and the changed
+specification only. The level rules gained a decay to level 1 for an engine
+without samples, a hold after a fall and a backoff on climbs from level 0, with
+a level-0 shift of 4 and a one-successor level 1 for the correlation engine at
+reset. The successor table became 2,048 sets of two ways indexed by the line
+modulo 2047. The first draft of both had the faults below, and the
+specification was changed for each before the RTL was written against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N-14
+     - Distance 1 and three accesses A, B, C whose lines A and B share a set
+       with different tags. B trains A into way 0. C trains B from the set as
+       B's prediction read it, before B's write, so the write drops A.
+     - medium
+     - The distance-1 write starts from the set with every write since the
+       prediction's read applied, P's own training write among them, so it
+       equals the set's current content.
+     - ``unit-corr``, ``corr_predict_train``
+   * - N-15
+     - 2,048 list nodes at random lines. The ways of a set are replaced in
+       training order, so every node of a set that three or more nodes share
+       misses on every pass, about 26% of the nodes, not the 10% that find
+       their set full on insertion.
+     - medium
+     - Stated. Such a list gets about 74% of its second pass covered, above
+       the 50% target.
+     - ``perf_list_random``
+   * - N-16
+     - The index was given as ``L mod 2047`` and as the end-around-carry sum
+       of 11-bit chunks, which differ for every non-zero multiple of 2047
+       (the sum gives 2047).
+     - low
+     - A sum of 2047 is taken as 0, set 2047 is never used, and 4,094 of the
+       4,096 entries hold lines.
+     - ``unit-corr``, model self-test
+   * - N-17
+     - A pitch of 2,047 lines puts every line in one set, which the list of
+       pitches that share sets left out.
+     - low
+     - Stated.
+     - Specification text
+   * - N-18
+     - Reduced build. The example of lines that share a successor set was
+       wrong (lines 32 apart need not share one across the 2047 wrap).
+     - low
+     - Reworded in terms of full indices that differ by a multiple of 32.
+     - Specification text
+   * - N-19
+     - An engine falls to level 0, issues 12, 12 and 12 L2 fills in the next
+       three epochs and carries its counts, whose first uses of the requests
+       issued before the fall make the third judgement accurate. A hold of
+       one epoch end lets it climb on exactly those uses.
+     - medium
+     - The hold lasts until the first sampled judgement after the fall, and
+       that judgement cannot climb.
+     - ``feedback`` proof, model self-test, ``perf_random_runs``
+   * - N-20
+     - The correlation engine is driven to level 0 by an inaccurate phase, and
+       a list is then walked twice within one epoch. It never gets a sample,
+       so it stays at level 0 and covers at most 1 node in 16.
+     - medium
+     - An engine at level 0 that has issued nothing since its counts last
+       restarted rises to level 1 once it has waited, and the rise counts as
+       a climb for the backoff.
+     - Model self-test, ``adaptive_two``
+   * - N-21
+     - The backoff was decided at the next epoch end after a climb from level
+       0, so a climb whose first epoch had too few samples reset it, and a
+       mesh spike that pulled the engine back by the ceiling doubled it.
+     - low
+     - The backoff changes at the first sampled judgement after the climb,
+       and grows only when that judgement is inaccurate or polluting.
+     - Model self-test
