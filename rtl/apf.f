@@ -3,6 +3,7 @@ rtl/apf_fifo.sv
 rtl/apf_ram_1p.sv
 rtl/apf_burst.sv
 rtl/apf_train.sv
+rtl/apf_stride_plan.sv
 rtl/apf_stride.sv
 rtl/apf_stream.sv
 rtl/apf_spatial_burst.sv

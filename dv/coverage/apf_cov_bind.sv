@@ -25,18 +25,18 @@ bind apf_top apf_cov_top u_cov_top (
       u_corr.u_cov_table.replace_i,
       u_spatial.u_cov_table.replace_i,
       u_stream.u_cov_table.replace_i,
-      |u_stride.u_cov_stride.replace_i
+      |u_stride.u_plan.u_cov_stride.replace_i
     })
 );
 
-bind apf_stride apf_cov_stride u_cov_stride (
+bind apf_stride_plan apf_cov_stride u_cov_stride (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .same_set_i(taken[0] && taken[1] && pair_q.same_set),
-    .same_entry_i(taken[0] && taken[1] && pair_q.same_hash),
+    .same_set_i(taken_i[0] && taken_i[1] && pair_q.same_set),
+    .same_entry_i(taken_i[0] && taken_i[1] && pair_q.same_hash),
     .replace_i({
-      taken[1] && (planned[1].outcome == OutAlloc) && (&read_q[1].valid),
-      taken[0] && !(|tag_hit[0]) && (&read_q[0].valid)
+      taken_i[1] && (planned[1].outcome == OutAlloc) && (&read_i[1].valid),
+      taken_i[0] && !(|tag_hit[0]) && (&read_i[0].valid)
     })
 );
 

@@ -1,4 +1,4 @@
-// Cover points of the stride table, bound into apf_stride.
+// Cover points of the stride table, bound into the stride engine's lane plan.
 module apf_cov_stride (
     input logic clk_i,
     input logic rst_ni,
