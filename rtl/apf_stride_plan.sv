@@ -543,7 +543,7 @@ module apf_stride_plan
       default: sample_next = sample_one;
     endcase
 
-    // Lane 1 on from lane 0's burst
+    // Lane 1 continuing lane 0's burst
     next_step_o = |(exact_way & hit_onehot[0]);
     follow_o = same_entry && (planned[0].outcome != OutSame) && planned[1].use_reach;
   end
