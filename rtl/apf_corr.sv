@@ -1,4 +1,4 @@
-// Temporal correlation engine with a direct-mapped successor table in one-port SRAM.
+// Temporal correlation engine with a two-way successor table in one-port SRAM.
 module apf_corr
   import apf_pkg::*;
 #(
@@ -37,16 +37,20 @@ module apf_corr
 
   // GEOMETRY
   localparam int unsigned Entries = Cfg.CorrEntries;
-  localparam int unsigned IndexW = $clog2(Entries);
+  localparam int unsigned Sets = Entries / CorrWays;
+  localparam int unsigned IndexW = $clog2(Sets);
   localparam int unsigned History = Cfg.CorrHistory;
   localparam int unsigned SlotW = $clog2(History);
   localparam int unsigned FillW = $clog2(History + 1);
   localparam int unsigned FillCompareW = (FillW > DistW) ? FillW : DistW;
   localparam int unsigned SampleW = (1 << SampleShiftW) - 1;
-  localparam int unsigned TagLow = 12;
+  localparam int unsigned TagLow = CorrHashW;
 
-  if (Entries < 2 || Entries > 4096 || (Entries & (Entries - 1)) != 0) begin : g_bad_entries
-    $error("apf_corr needs a power-of-two CorrEntries from 2 to 4096");
+  if (Entries < 4 || Entries > 4096 || (Entries & (Entries - 1)) != 0) begin : g_bad_entries
+    $error("apf_corr needs a power-of-two CorrEntries from 4 to 4096");
+  end
+  if (CorrWays != 2) begin : g_bad_ways
+    $error("apf_corr is written for two ways");
   end
   if (History < 2 || (History & (History - 1)) != 0) begin : g_bad_history
     $error("apf_corr needs a power-of-two CorrHistory of at least 2");
@@ -60,6 +64,12 @@ module apf_corr
     logic                succ1_valid;
     logic [LineW-1:0]    succ1;        // previous different successor
   } entry_t;
+
+  // One SRAM row
+  typedef struct packed {
+    entry_t [CorrWays-1:0] way;
+    logic                  mru;  // way written last
+  } set_t;
 
   typedef struct packed {
     logic [IndexW-1:0]   index;
@@ -88,25 +98,49 @@ module apf_corr
     return '{index: IndexW'(corr_hash(line)), tag: line[TagLow+CorrTagW-1:TagLow]};
   endfunction
 
-  function automatic entry_t trained(input entry_t stored, input logic [CorrTagW-1:0] tag,
-                                     input logic [LineW-1:0] line);
-    entry_t result;
-    result = stored;
-    if (stored.valid && (stored.tag == tag)) begin
-      if (stored.succ0 != line) begin
-        result.succ1 = stored.succ0;
-        result.succ1_valid = 1'b1;
-        result.succ0 = line;
-      end
-    end else begin
-      result = '{valid: 1'b1, tag: tag, succ0: line, succ1_valid: 1'b0, succ1: '0};
+  function automatic logic [CorrWays-1:0] way_hits(input entry_t [CorrWays-1:0] ways,
+                                                   input logic [CorrTagW-1:0] tag);
+    logic [CorrWays-1:0] result;
+    for (int w = 0; w < CorrWays; w++) begin
+      result[w] = ways[w].valid && (ways[w].tag == tag);
     end
     return result;
   endfunction
 
+  // Way a training write takes: the hit, else an invalid way, else the one that is not mru
+  function automatic logic chosen_way(input set_t stored, input logic [CorrWays-1:0] match);
+    logic way;
+    if (|match) begin
+      way = !match[0];
+    end else if (stored.way[0].valid && stored.way[1].valid) begin
+      way = !stored.mru;
+    end else begin
+      way = stored.way[0].valid;
+    end
+    return way;
+  endfunction
+
+  function automatic set_t trained(input set_t stored, input logic [CorrTagW-1:0] tag,
+                                   input logic [LineW-1:0] line);
+    set_t result;
+    logic [CorrWays-1:0] match;
+    logic way;
+    match = way_hits(stored.way, tag);
+    way = chosen_way(stored, match);
+    result = stored;
+    result.mru = way;
+    if (!(|match)) begin
+      result.way[way] = '{valid: 1'b1, tag: tag, succ0: line, succ1_valid: 1'b0, succ1: '0};
+    end else if (stored.way[way].succ0 != line) begin
+      result.way[way].succ1 = stored.way[way].succ0;
+      result.way[way].succ1_valid = 1'b1;
+      result.way[way].succ0 = line;
+    end
+    return result;
+  endfunction
 
   // TABLE SWEEP
-  // A flush restarts the sweep at entry 0 in the flush cycle and ends every access in the pipeline,
+  // A flush restarts the sweep at set 0 in the flush cycle and ends every access in the pipeline,
   // so nothing else asks for the port while it runs.
   logic flush;
   logic sweep_q;
@@ -126,7 +160,7 @@ module apf_corr
       sweep_index_q <= IndexW'(1);
     end else if (sweep_q) begin
       sweep_index_q <= sweep_index_q + 1'b1;
-      if (sweep_index_q == IndexW'(Entries - 1)) sweep_q <= 1'b0;
+      if (sweep_index_q == IndexW'(Sets - 1)) sweep_q <= 1'b0;
     end
   end
 
@@ -157,7 +191,7 @@ module apf_corr
   assign table_events_o.sweep_drop = {1'b0, pop && sweeping};
   assign table_events_o.pattern_drop = 1'b0;
 
-  // P is looked up at exit, so its index can go into the port register for the first slot.
+  // P's key is kept in the history, so only M's is hashed here.
   always_comb begin : p_access
     logic [SlotW-1:0] slot;
     work_s0.access.line = line_of(intake_i.addr);
@@ -251,22 +285,22 @@ module apf_corr
 
   // SRAM PORT
   // Request, write enable, address and the write data of an adjacent write come from registers,
-  // because each drives every tile of the table, so a slot is chosen in the cycle before it. A
-  // flush cannot stop the slot already chosen, which is harmless as the sweep writes every entry
+  // because each drives every macro of the table, so a slot is chosen in the cycle before it. A
+  // flush cannot stop the slot already chosen, which is harmless as the sweep writes every set
   // after it.
   logic ram_req_q;
   logic ram_we_q;
   logic [IndexW-1:0] ram_addr_q;
-  entry_t ram_wdata_q;
+  set_t ram_wdata_q;
   logic far_slot_q;  // the slot is a far write, whose data is formed in the slot
   logic ram_req;
   logic ram_we;
   logic [IndexW-1:0] ram_addr;
-  entry_t ram_wdata;
+  set_t ram_wdata;
   logic far_slot;
-  entry_t ram_rdata;
-  entry_t read_data_q;  // raw read data, for the prediction and the far write
-  entry_t held_q;  // entry of the last line in the history, with that access's write applied
+  set_t ram_rdata;
+  set_t read_data_q;  // raw read data, for the prediction and the far write
+  set_t held_q;  // set of the last line in the history, with that access's write applied
 
   always_comb begin : p_slot
     ram_req   = 1'b0;
@@ -312,33 +346,36 @@ module apf_corr
   end
 
   // FAR WRITE
-  // Entry(P) returns one cycle before its write, so the write is formed in its slot from the
-  // registered read data. When P already has M as its newest successor the entry is unchanged
-  // and the slot is left idle, so only the request depends on the 46-bit compare.
-  logic   far_hit;
-  logic   far_changed;
-  entry_t far_wdata;
+  // Set(P) returns one cycle before its write, so the write is formed in its slot from the
+  // registered read data. When P already has M as its newest successor in the mru way the set is
+  // unchanged and the slot is left idle, so only the request depends on the 46-bit compares.
+  logic [CorrWays-1:0] far_match;
+  logic [CorrWays-1:0] far_repeat;  // the way already has M as its newest successor
+  logic far_hit;
+  logic far_way;
+  logic far_changed;
+  set_t far_wdata;
 
-  assign far_hit = read_data_q.valid && (read_data_q.tag == work_s3_q.past.tag);
-  assign far_changed = !far_hit || (read_data_q.succ0 != work_s3_q.access.line);
+  assign far_match = way_hits(read_data_q.way, work_s3_q.past.tag);
+  assign far_hit   = |far_match;
+  assign far_way   = chosen_way(read_data_q, far_match);
+  assign far_wdata = trained(read_data_q, work_s3_q.past.tag, work_s3_q.access.line);
 
-  always_comb begin : p_far_write
-    far_wdata.valid = 1'b1;
-    far_wdata.tag = work_s3_q.past.tag;
-    far_wdata.succ0 = work_s3_q.access.line;
-    far_wdata.succ1_valid = far_hit;
-    far_wdata.succ1 = read_data_q.succ0;
+  for (genvar w = 0; w < CorrWays; w++) begin : g_far_repeat
+    assign far_repeat[w] = read_data_q.way[w].succ0 == work_s3_q.access.line;
   end
 
-  logic   table_req;
-  entry_t table_wdata;
+  assign far_changed = !far_hit || !far_repeat[far_way] || (read_data_q.mru != far_way);
+
+  logic table_req;
+  set_t table_wdata;
 
   assign table_req   = ram_req_q && (!far_slot_q || far_changed);
   assign table_wdata = far_slot_q ? far_wdata : ram_wdata_q;
 
   apf_ram_1p #(
-      .Depth(Entries),
-      .Width($bits(entry_t))
+      .Depth(Sets),
+      .Width($bits(set_t))
   ) u_table (
       .clk_i  (clk_i),
       .req_i  (table_req),
@@ -350,8 +387,9 @@ module apf_corr
 
   // READ DATA
   // The read of M returns in stage 2 for an adjacent access and in stage 3 for a far one, the same
-  // cycle as that access's own write. A write to M's index then replaces the read data in the held
-  // entry, which the next access trains from at distance 1.
+  // cycle as that access's own write. A write to M's set then replaces the read data in the held
+  // set, which the next access trains from at distance 1. The write carries the whole row, both ways
+  // and mru, so it can stand for the read.
   logic write_adjacent;
   logic write_far;
   logic read_q;
@@ -383,7 +421,12 @@ module apf_corr
   /* verilator lint_off UNUSEDSIGNAL */
   access_t predicted;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CorrWays-1:0] match;
   logic hit;
+  // Valid and tag were matched above.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t found;
+  /* verilator lint_on UNUSEDSIGNAL */  // way of M, way 0 first
   logic pair;
   logic suppress;
   logic push;
@@ -391,9 +434,10 @@ module apf_corr
 
   assign predict = (live_s3 && work_s3_q.access.adjacent) || live_s4;
   assign predicted = live_s4 ? access_s4_q : work_s3_q.access;
-  assign hit = read_data_q.valid && (read_data_q.tag == predicted.key.tag);
-  assign pair = predicted.pair && read_data_q.succ1_valid
-      && (read_data_q.succ1 != read_data_q.succ0);
+  assign match = way_hits(read_data_q.way, predicted.key.tag);
+  assign hit = |match;
+  assign found = read_data_q.way[!match[0]];
+  assign pair = predicted.pair && found.succ1_valid && (found.succ1 != found.succ0);
   assign suppress = predicted.sampled && (sample_q != '0);
   assign push = predict && hit && !suppress;
 
@@ -418,8 +462,8 @@ module apf_corr
       .tick_i      (tick_i),
       .age_limit_i (settings_i.age_limit),
       .push_i      (push),
-      .first_i     (read_data_q.succ0),
-      .second_i    (read_data_q.succ1),
+      .first_i     (found.succ0),
+      .second_i    (found.succ1),
       .pair_i      (pair),
       .fill_i      (predicted.fill),
       .cand_valid_o(cand_valid_o),
@@ -451,23 +495,48 @@ module apf_corr
   a_no_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
 
-  // A new entry keeps the old succ0 in succ1, which is harmless behind a clear valid bit.
-  entry_t far_reference;
-
-  assign far_reference = trained(read_data_q, work_s3_q.past.tag, work_s3_q.access.line);
-
   a_far_unchanged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_far && !far_changed |-> far_reference == read_data_q);
+                   write_far && !far_changed |-> far_wdata == read_data_q);
 
-  a_far_write :
+  // Every row written for training keeps its tags apart and names a valid way as mru.
+  a_written_tags_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_far && far_changed |->
-                   far_reference.valid && far_wdata.valid
-                   && (far_reference.tag == far_wdata.tag)
-                   && (far_reference.succ0 == far_wdata.succ0)
-                   && (far_reference.succ1_valid == far_wdata.succ1_valid)
-                   && (!far_wdata.succ1_valid || (far_reference.succ1 == far_wdata.succ1)));
+                   (write_adjacent || write_far) && table_req |->
+                   !(table_wdata.way[0].valid && table_wdata.way[1].valid
+                     && (table_wdata.way[0].tag == table_wdata.way[1].tag)));
+
+  a_written_mru_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (write_adjacent || write_far) && table_req |->
+                   table_wdata.way[table_wdata.mru].valid);
+
+  // A read row is swept or was written as above.
+  a_read_tags_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   predict || write_far |->
+                   !(read_data_q.way[0].valid && read_data_q.way[1].valid
+                     && (read_data_q.way[0].tag == read_data_q.way[1].tag)));
+
+  a_read_mru_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   predict || write_far |->
+                   !(|{read_data_q.way[0].valid, read_data_q.way[1].valid})
+                   || read_data_q.way[read_data_q.mru].valid);
+
+  a_held_mru_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   live_s1 && work_s1_q.access.adjacent && work_s1_q.train |->
+                   !(|{held_q.way[0].valid, held_q.way[1].valid})
+                   || held_q.way[held_q.mru].valid);
+
+  // The full-size table never uses its last set, which the index cannot reach.
+  if (Sets == (1 << CorrHashW)) begin : g_last_set
+    a_last_set_unused :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     apply |-> (work_s0.access.key.index != '1)
+                     && (!work_s0.train || (work_s0.past.index != '1)));
+  end
 
   a_one_prediction :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -493,8 +562,7 @@ module apf_corr
   // After an update the two successors differ, so a recorded pair never repeats a line.
   a_successors_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   predict && hit && read_data_q.succ1_valid |->
-                   read_data_q.succ1 != read_data_q.succ0);
+                   predict && hit && found.succ1_valid |-> found.succ1 != found.succ0);
 
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

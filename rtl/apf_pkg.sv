@@ -57,9 +57,10 @@ package apf_pkg;
   localparam int unsigned RegionLines = 32;  // 2 KiB spatial regions
   localparam int unsigned RegionOffW = 5;
   localparam int unsigned PatternTagW = 5;
-  localparam int unsigned CorrTagW = 12;
-  localparam int unsigned CorrHashW = 12;
-  localparam logic [CorrHashW-1:0] CorrPolyLow = 12'h053;  // x^6 + x^4 + x + 1
+  localparam int unsigned CorrTagW = 21;  // line bits 31:11
+  localparam int unsigned CorrHashW = 11;  // line modulo 2^11 - 1
+  localparam int unsigned CorrChunks = (LineW + CorrHashW - 1) / CorrHashW;
+  localparam int unsigned CorrWays = 2;
   localparam logic [ConfW-1:0] SpatialConf = 2'd2;
   localparam logic [ConfW-1:0] CorrConf = 2'd1;
 
@@ -81,7 +82,7 @@ package apf_pkg;
     int unsigned SpatialRegions;
     int unsigned PatternEntries;
     int unsigned PatternBuffer;
-    int unsigned CorrEntries;
+    int unsigned CorrEntries;  // successor entries, CorrWays to a set
     int unsigned CorrHistory;
   } cfg_t;
 
@@ -320,17 +321,30 @@ package apf_pkg;
     return line[11:0] ^ line[23:12] ^ line[35:24] ^ {2'b00, line[45:36]};
   endfunction
 
-  // Correlation index: remainder of the line modulo x^12 + x^6 + x^4 + x + 1
+  // Correlation index: the line modulo 2047, from 2^11 = 1 modulo 2047. The 11-bit chunks are
+  // summed in a carry-save tree whose carries wrap around, then in one add whose carry wraps too.
   function automatic logic [CorrHashW-1:0] corr_hash(input logic [LineW-1:0] line);
-    logic [CorrHashW-1:0] power;  // x^b mod P
-    logic [CorrHashW-1:0] hash;
-    power = CorrHashW'(1);
-    hash  = '0;
-    for (int b = 0; b < LineW; b++) begin
-      if (line[b]) hash ^= power;
-      power = {power[CorrHashW-2:0], 1'b0} ^ (power[CorrHashW-1] ? CorrPolyLow : '0);
+    logic [CorrChunks-1:0][CorrHashW-1:0] chunk;
+    logic [CorrHashW-1:0] sum;
+    logic [CorrHashW-1:0] carry;
+    logic [CorrHashW:0] total;
+    logic [CorrHashW-1:0] folded;
+    chunk = (CorrChunks * CorrHashW)'(line);
+
+    // carry-save tree
+    sum   = chunk[0];
+    carry = chunk[1];
+    for (int k = 2; k < CorrChunks; k++) begin
+      logic [CorrHashW-1:0] majority;
+      majority = (sum & carry) | (sum & chunk[k]) | (carry & chunk[k]);
+      sum = sum ^ carry ^ chunk[k];
+      carry = {majority[CorrHashW-2:0], majority[CorrHashW-1]};
     end
-    return hash;
+
+    // end-around add
+    total  = {1'b0, sum} + {1'b0, carry};
+    folded = total[CorrHashW] ? total[CorrHashW-1:0] + 1'b1 : total[CorrHashW-1:0];
+    return (&folded) ? '0 : folded;
   endfunction
 
   function automatic logic [LineW-1:0] line_of(input logic [PaW-1:0] addr);

@@ -46,36 +46,43 @@ module apf_ram_1p #(
     );
 
     assign rdata_o = read_word[Width-1:0];
-  end else if (Width <= TileWidth && Depth % TileDepth == 0) begin : g_tiles
-    localparam int unsigned Tiles = Depth / TileDepth;
+  end else if (Depth % TileDepth == 0) begin : g_tiles
+    // Tiles are stacked in banks of TileDepth words, and a row wider than a tile spans several
+    // tiles of a bank side by side.
+    localparam int unsigned Banks = Depth / TileDepth;
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = $clog2(TileDepth);
-    localparam int unsigned TileW = (Tiles > 1) ? $clog2(Tiles) : 1;
+    localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
 
-    logic [Tiles-1:0][TileWidth-1:0] read_word;
-    logic [TileW-1:0] tile;
-    logic [TileW-1:0] read_tile_q;
+    logic [Columns-1:0][TileWidth-1:0] write_word;
+    logic [Banks-1:0][Columns-1:0][TileWidth-1:0] read_word;
+    logic [BankW-1:0] bank;
+    logic [BankW-1:0] read_bank_q;
 
-    assign tile = (Tiles > 1) ? TileW'(addr_i >> RowW) : '0;
+    assign write_word = (Columns * TileWidth)'(wdata_i);
+    assign bank = (Banks > 1) ? BankW'(addr_i >> RowW) : '0;
 
-    for (genvar k = 0; k < Tiles; k++) begin : g_tile
-      fakeram_256x128 u_macro (
-          .clk    (clk_i),
-          .ce_in  (req_i && tile == TileW'(k)),
-          .we_in  (we_i),
-          .addr_in(addr_i[RowW-1:0]),
-          .wd_in  (TileWidth'(wdata_i)),
-          .rd_out (read_word[k])
-      );
-    end
-
-    // The tile of the last read picks the output, as the macros hold their data
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_tile_q <= tile;
+    for (genvar k = 0; k < Banks; k++) begin : g_bank
+      for (genvar j = 0; j < Columns; j++) begin : g_tile
+        fakeram_256x128 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i && bank == BankW'(k)),
+            .we_in  (we_i),
+            .addr_in(addr_i[RowW-1:0]),
+            .wd_in  (write_word[j]),
+            .rd_out (read_word[k][j])
+        );
       end
     end
 
-    assign rdata_o = read_word[read_tile_q][Width-1:0];
+    // The bank of the last read picks the output, as the macros hold their data
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_bank_q <= bank;
+      end
+    end
+
+    assign rdata_o = Width'(read_word[read_bank_q]);
   end else begin : g_no_macro
     $error("apf_ram_1p has no ASAP7 mapping for this size");
   end

@@ -62,9 +62,10 @@ bind apf_spatial apf_cov_table u_cov_table (
 );
 
 bind apf_corr apf_cov_table u_cov_table (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .replace_i(table_req && ram_we_q && far_slot_q && read_data_q.valid && !far_hit)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .replace_i(table_req && ram_we_q && far_slot_q && !far_hit && read_data_q.way[0].valid
+               && read_data_q.way[1].valid)
 );
 
 bind apf_stride apf_cov_exit u_cov_exit ();

@@ -2,11 +2,18 @@
 module apf_corr_tb;
   import apf_pkg::*;
 
-  localparam int unsigned Entries = DefaultCfg.CorrEntries;
+  localparam int unsigned Ways = 2;
+  localparam int unsigned Sets = DefaultCfg.CorrEntries / Ways;
   localparam int unsigned History = DefaultCfg.CorrHistory;
+  localparam int unsigned BurstDepth = DefaultCfg.BurstDepth;
+  localparam longint unsigned Modulus = 2047;
+  localparam int unsigned TagLow = 11;
+  localparam int unsigned TagHigh = 31;
   localparam int unsigned NearLatency = 3;  // exit to burst push at distance 1
   localparam int unsigned FarLatency = 4;
   localparam int unsigned DrainLimit = 1000;  // cycles, far above eight exits
+  localparam int unsigned DrainPerAccess = 4;  // cycles, above the longest exit spacing
+  localparam int unsigned ShownLines = 20;
 
   typedef struct {
     logic [LineW-1:0] line;
@@ -24,11 +31,16 @@ module apf_corr_tb;
 
   typedef struct {
     bit               valid;
-    logic [11:0]      tag;
+    logic [20:0]      tag;
     logic [LineW-1:0] succ0;
     bit               succ1_valid;
     logic [LineW-1:0] succ1;
   } model_entry_t;
+
+  typedef struct {
+    model_entry_t way[Ways];
+    int           mru;
+  } model_set_t;
 
   typedef struct {
     int               cycle;    // burst push cycle
@@ -95,10 +107,11 @@ module apf_corr_tb;
   assign tick = (cycle % TickCycles) == 0;
 
   // REFERENCE
-  model_entry_t table_model[Entries];
+  model_set_t table_model[Sets];
   logic [LineW-1:0] history_model[$];
   prediction_t predictions[$];
   int sweep_until;
+  int last_busy;  // last cycle with the sweep running
   int last_exit;
   int last_spacing;
   int sample;
@@ -109,21 +122,34 @@ module apf_corr_tb;
   int compared;
   int mismatches;
 
-  // Long division by x^12 + x^6 + x^4 + x + 1, top bit first
-  function automatic logic [11:0] index_of(input logic [LineW-1:0] line);
-    logic [LineW-1:0] remainder;
-    remainder = line;
-    for (int b = LineW - 1; b >= 12; b--) begin
-      if (remainder[b]) remainder ^= LineW'(13'h1053) << (b - 12);
+  function automatic int index_of(input logic [LineW-1:0] line);
+    return int'((longint'(line) % Modulus) % Sets);
+  endfunction
+
+  function automatic logic [20:0] tag_of(input logic [LineW-1:0] line);
+    return line[TagHigh:TagLow];
+  endfunction
+
+  // Way of a set that holds the line, way 0 first, or -1
+  function automatic int way_of(input model_set_t set, input logic [LineW-1:0] line);
+    for (int w = 0; w < Ways; w++) begin
+      if (set.way[w].valid && (set.way[w].tag == tag_of(line))) return w;
     end
-    return remainder[11:0];
+    return -1;
+  endfunction
+
+  // A line with the given index modulo 2047 and the given tag, bits 45:32 clear
+  function automatic logic [LineW-1:0] line_at(input int index, input logic [20:0] tag);
+    longint low;
+    low = (longint'(index) - (longint'(tag) % Modulus) + Modulus) % Modulus;
+    return {14'h0, tag, 11'(low)};
   endfunction
 
   function automatic void model_reset();
     foreach (table_model[i]) table_model[i] = '{default: 0};
     history_model.delete();
     predictions.delete();
-    sweep_until = Entries;
+    sweep_until = Sets;
     last_exit = -100;
     last_spacing = 1;
     sample = 0;
@@ -143,7 +169,9 @@ module apf_corr_tb;
     logic [LineW-1:0] line;
     level_row_t row;
     prediction_t guess;
+    model_set_t set;
     model_entry_t entry;
+    int way;
     logic [LineW-1:0] past;
     int distance;
     exits++;
@@ -162,31 +190,46 @@ module apf_corr_tb;
     distance = int'(row.distance);
     last_spacing = (distance == 1) ? 2 : 3;
 
-    entry = table_model[index_of(line)];
+    set = table_model[index_of(line)];
+    way = way_of(set, line);
     guess = '{default: 0, fill: FillL2};
     guess.cycle = cycle + ((distance == 1) ? NearLatency : FarLatency);
-    guess.hit = entry.valid && (entry.tag == line[23:12]);
-    guess.first = entry.succ0;
-    guess.second = entry.succ1;
-    guess.pair = (row.degree >= 2) && entry.succ1_valid && (entry.succ1 != entry.succ0);
+    guess.hit = way >= 0;
+    if (guess.hit) begin
+      entry = set.way[way];
+      guess.first = entry.succ0;
+      guess.second = entry.succ1;
+      guess.pair = (row.degree >= 2) && entry.succ1_valid && (entry.succ1 != entry.succ0);
+    end
     guess.fill = (row.l2_fill && (CorrConf >= settings.l2_fill_threshold)) ? FillL2 : FillLlc;
     guess.sampled = settings.engine[EngCorr].adaptive && (level[access.gen][EngCorr] == 0);
     guess.shift = int'(settings.level0_shift);
     predictions.push_back(guess);
 
     if (history_model.size() >= distance) begin
-      past  = history_model[distance-1];
-      entry = table_model[index_of(past)];
-      if (entry.valid && (entry.tag == past[23:12])) begin
-        if (entry.succ0 != line) begin
-          entry.succ1 = entry.succ0;
-          entry.succ1_valid = 1'b1;
-          entry.succ0 = line;
+      past = history_model[distance-1];
+      set  = table_model[index_of(past)];
+      way  = way_of(set, past);
+      if (way >= 0) begin
+        if (set.way[way].succ0 != line) begin
+          set.way[way].succ1 = set.way[way].succ0;
+          set.way[way].succ1_valid = 1'b1;
+          set.way[way].succ0 = line;
         end
       end else begin
-        entry = '{valid: 1'b1, tag: past[23:12], succ0: line, succ1_valid: 1'b0, succ1: '0};
+        if (!set.way[0].valid) way = 0;
+        else if (!set.way[1].valid) way = 1;
+        else way = 1 - set.mru;
+        set.way[way] = '{
+            valid: 1'b1,
+            tag: tag_of(past),
+            succ0: line,
+            succ1_valid: 1'b0,
+            succ1: '0
+        };
       end
-      table_model[index_of(past)] = entry;
+      set.mru = way;
+      table_model[index_of(past)] = set;
     end
     history_model.push_front(line);
     if (history_model.size() > History) void'(history_model.pop_back());
@@ -194,7 +237,7 @@ module apf_corr_tb;
 
   function automatic void model_flush();
     prediction_t kept[$];
-    sweep_until = cycle + Entries;
+    sweep_until = cycle + Sets;
     foreach (table_model[i]) table_model[i] = '{default: 0};
     history_model.delete();
     foreach (predictions[i]) if (predictions[i].cycle < cycle) kept.push_back(predictions[i]);
@@ -223,16 +266,15 @@ module apf_corr_tb;
       end
       if (dut.push || want_push) begin
         bit ok;
-        ok = dut.push && want_push && (dut.read_data_q.succ0 == due.first)
+        ok = dut.push && want_push && (dut.found.succ0 == due.first)
             && (dut.pair == due.pair) && (dut.predicted.fill == due.fill)
-            && (!due.pair || (dut.read_data_q.succ1 == due.second));
+            && (!due.pair || (dut.found.succ1 == due.second));
         compared++;
         if (!ok) begin
           mismatches++;
           if (mismatches <= 10) begin
             $display("  burst mismatch in cycle %0d: push %0d first %h pair %0d, model %0d %h %0d",
-                     cycle, dut.push, dut.read_data_q.succ0, dut.pair, want_push, due.first,
-                     due.pair);
+                     cycle, dut.push, dut.found.succ0, dut.pair, want_push, due.first, due.pair);
           end
         end
       end
@@ -246,6 +288,7 @@ module apf_corr_tb;
                    allowed);
         end
       end
+      if (sweep_busy) last_busy = cycle;
       if (sweep_busy != (cycle < sweep_until)) begin
         sweep_errors++;
         if (sweep_errors <= 10) $display("  sweep busy %0d in cycle %0d", sweep_busy, cycle);
@@ -329,13 +372,15 @@ module apf_corr_tb;
   // An intake that stops popping fails here rather than hanging the run
   task automatic drain();
     int waited;
+    int limit;
     waited = 0;
-    while ((queue.size() != 0) && (waited < DrainLimit)) begin
+    limit  = DrainLimit + DrainPerAccess * queue.size();
+    while ((queue.size() != 0) && (waited < limit)) begin
       @(negedge clk);
       waited++;
     end
     if (queue.size() != 0) begin
-      check($sformatf("intake drains within %0d cycles", DrainLimit), 1'b0);
+      check($sformatf("intake drains within %0d cycles", limit), 1'b0);
       queue.delete();
     end
     idle(20);
@@ -397,9 +442,12 @@ module apf_corr_tb;
     end
     if (!ok) begin
       $display("  expected %0d lines, saw %0d", lines.size(), seen.size());
-      foreach (lines[i]) $display("  expected %h", lines[i]);
-      foreach (seen[i])
-      $display("  saw      %h conf %0d fill %0d", seen[i].line, seen[i].conf, seen[i].fill);
+      foreach (lines[i]) if (i < ShownLines) $display("  expected %h", lines[i]);
+      foreach (seen[i]) begin
+        if (i < ShownLines) begin
+          $display("  saw      %h conf %0d fill %0d", seen[i].line, seen[i].conf, seen[i].fill);
+        end
+      end
     end
     seen.delete();
     check(name, ok);
@@ -413,20 +461,37 @@ module apf_corr_tb;
     end
   endtask
 
+  // Line modulo 2047 for building lines in a chosen set
+  function automatic int full_index(input logic [LineW-1:0] line);
+    return int'(longint'(line) % Modulus);
+  endfunction
+
+  // Same index and tag, other bits 45:32
+  function automatic logic [LineW-1:0] alias_of(input logic [LineW-1:0] line);
+    logic [LineW-1:0] step;
+    step = LineW'(Modulus) << 32;
+    return (line[LineW-1:32] < 14'(16384 - 2047)) ? line + step : line - step;
+  endfunction
+
   // TESTS
   localparam logic [LineW-1:0] A = 46'h0123_4567_8;
   localparam logic [LineW-1:0] B = 46'h0222_0000_1;
   localparam logic [LineW-1:0] C = 46'h0333_1111_2;
   localparam logic [LineW-1:0] D = 46'h0444_2222_3;
   localparam logic [LineW-1:0] E = 46'h0555_3333_4;
+  localparam logic [LineW-1:0] Boundary8M = 46'h2_0000;  // first line past 8 MiB
 
   initial begin
     logic [LineW-1:0] lines[$];
-    logic [LineW-1:0] alias_a;
+    logic [LineW-1:0] expected[$];
+    logic [LineW-1:0] x;
+    logic [LineW-1:0] y;
     logic [LineW-1:0] pool[48];
+    logic [LineW-1:0] probe;
     int chase[48];
     int seed;
-    int flush_cycle;
+    int run;
+    int hash_errors;
 
     passed = 0;
     failed = 0;
@@ -443,18 +508,49 @@ module apf_corr_tb;
     cand_ready = 1'b1;
     level = '0;
 
+    // The package's index function against the remainder, on the chunk edges and random lines
+    $display("apf_corr_tb: index modulo 2047");
+    hash_errors = 0;
+    for (int n = 0; n < 20000; n++) begin
+      case (n)
+        0: probe = '0;
+        1: probe = 46'd2046;
+        2: probe = 46'd2047;
+        3: probe = 46'd2048;
+        4: probe = 46'd4094;
+        5: probe = {2'b00, {44{1'b1}}};  // four chunks of 2047
+        6: probe = '1;
+        7: probe = {2'b11, 44'h0};
+        8: probe = 46'h7FF_FFDF_FBFE;
+        default: begin
+          probe = LineW'({$urandom, $urandom});
+          if (n % 4 == 0) probe = probe | 46'h3FF_BFF7_FEFF;  // chunks near 2047
+        end
+      endcase
+      if (int'(corr_hash(probe)) != full_index(probe)) begin
+        hash_errors++;
+        if (hash_errors <= 10) begin
+          $display("  index of %h is %0d, expected %0d", probe, corr_hash(probe), full_index(probe
+                   ));
+        end
+      end
+    end
+    check("index is the line modulo 2047", hash_errors == 0);
+    check("lines 0 and 2047 share set and tag", (full_index(46'd0) == full_index(46'd2047
+          )) && (tag_of(46'd0) == tag_of(46'd2047)));
+
     // Accesses in the sweep after reset are dropped one a cycle and counted. The busy window is
-    // checked in every cycle against cycles 0 to 4,095.
+    // checked in every cycle against cycles 0 to Sets - 1.
     start("sweep after reset", 1'b0);
     set_static(1, 1);
-    idle(100);
+    idle(2);
     send(A);
     send(B);
     for (int k = 0; k < 8; k++) send(C + LineW'(k));
     idle(20);
     check("sweep drops after reset", (sweep_drops == 10) && (expected_drops == 10));
     sweep_wait();
-    check("sweep length after reset", cycle == int'(Entries));
+    check("sweep length after reset", last_busy == int'(Sets) - 1);
     walk('{A});
     expect_lines("nothing recorded during the sweep", '{});
 
@@ -478,32 +574,129 @@ module apf_corr_tb;
     walk('{A, B, A, B, A});
     expect_lines("A predicts B alone", '{B, A, B});
 
-    // A line with A's index and another tag replaces A's entry.
-    start("tag mismatch replacement");
+    // X and Y share A's set with other tags. A takes way 0, X the invalid way 1, A is trained
+    // again and becomes mru, so Y replaces X. Each probe then trains the set once more.
+    start("set conflict at distance 1");
     set_static(1, 2);
-    alias_a = A ^ 46'h1053;
-    check("alias shares the index", index_of(alias_a) == index_of(A) && alias_a[23:12] != A[23:12]);
-    walk('{A, B, alias_a, C, A});
-    expect_lines("A lost its entry", '{});
-    walk('{alias_a});
-    expect_lines("alias predicts C", '{C});
+    x = line_at(full_index(A), 21'h1_0001);
+    y = line_at(full_index(A), 21'h1_0002);
+    check("X and Y share A's set", (index_of(x) == index_of(A)) && (index_of(y) == index_of(A
+          )) && (tag_of(x) != tag_of(A)) && (tag_of(y) != tag_of(A)) && (tag_of(x) != tag_of(y)));
+    walk('{A, B, x, C, A, D, y, E});
+    expect_lines("A hits way 0 beside X", '{B});
+    walk('{A});
+    expect_lines("A hits way 0", '{D, B});
+    walk('{x});
+    expect_lines("X was replaced as the way that was not mru", '{});
+    walk('{y});
+    expect_lines("Y hits way 1", '{E});
+    // Y's probe trained X->Y in place of Y (A was mru). Y then misses and Y->Y replaces A in way 0
+    // (X is mru), while X still predicts Y.
+    walk('{y, A, x});
+    expect_lines("replacements follow mru", '{y});
 
-    // One access predicts and trains the same index, reading before its write. The second alias
-    // finds A's entry and then replaces it, so only the third predicts.
-    start("prediction and training on one index");
+    // The same conflict trained and probed at distance 2
+    start("set conflict at distance 2");
+    set_static(2, 2);
+    x = line_at(full_index(A), 21'h1_0001);
+    y = line_at(full_index(A), 21'h1_0002);
+    walk('{A, B, x, C, y, D});
+    expect_lines("nothing yet", '{});
+    walk('{A, x});
+    expect_lines("A and X hit their ways", '{x, y});
+    walk('{y});
+    expect_lines("Y replaced A as the way that was not mru", '{A});
+
+    // A line trained through the far write slot and then through the adjacent one, in way 1
+    start("one line trained from both write slots");
     set_static(1, 2);
-    alias_a = A ^ 46'h1053;
-    walk('{A, alias_a, alias_a, alias_a});
-    expect_lines("alias predicts itself after its write", '{alias_a});
+    x = line_at(full_index(A), 21'h1_0001);
+    walk('{x, B});
+    set_static(2, 2);
+    walk('{A, C, D});
+    set_static(1, 2);
+    walk('{A, E, A, x});
+    expect_lines("far then adjacent training of one entry", '{D, E, D, A, B});
 
-    // Distance 64: line k trains line k - 64, so line 0 predicts line 64.
-    start("distance 64");
-    set_static(64, 2);
-    for (int k = 0; k < 70; k++) send(46'h1000_0000 + LineW'(k * 4099));
+    // A far write that finds A->B already recorded still makes A's way mru, so Y then replaces X.
+    start("far write that only moves mru");
+    set_static(1, 2);
+    x = line_at(full_index(A), 21'h1_0001);
+    y = line_at(full_index(A), 21'h1_0002);
+    walk('{A, B, x, C});
+    set_static(2, 2);
+    walk('{A, D, B});
+    set_static(1, 2);
+    walk('{y, E, A, x});
+    expect_lines("Y replaced X", '{B, x, B});
+
+    // One access reads and writes one set: A A B A trains A->A, then A->B from the held row.
+    start("prediction and training on one set");
+    set_static(1, 2);
+    walk('{A, A, B, A});
+    expect_lines("A predicts B then A", '{B, A});
+
+    // Back to back at distance 1 the held row carries the write of the access before. A's
+    // access writes X into way 1 of the set it has just read, and C's write to A must keep it.
+    start("distance 1 back to back on one set");
+    set_static(1, 2);
+    x = line_at(full_index(A), 21'h1_0001);
+    walk('{A, B});
+    send(x);
+    send(A);
+    send(C);
+    drain();
+    walk('{A, x});
+    expect_lines("held row merges the write", '{B, C, B, A});
+
+    // The last set and the wrap to set 0. Line 2047 has line 0's set and tag, so the two are one
+    // line, and line 4094 shares set 0 with another tag.
+    start("set 2046 and the wrap to set 0");
+    set_static(1, 1);
+    walk('{46'd2046, 46'd2047, B});
+    walk('{46'd0});
+    walk('{46'd4094});
+    walk('{46'd2046, 46'd2047});
+    expect_lines("line 0 is line 2047", '{B, 46'd2047, 46'd4094});
+
+    // Contiguous lines that straddle 8 MiB get distinct sets, and the second pass predicts every
+    // successor. The reduced table holds only its entry count, two lines a set.
+    start("8 MiB straddle");
+    set_static(1, 1);
+    run = (Sets == 2048) ? 2047 : int'(DefaultCfg.CorrEntries);
+    lines.delete();
+    for (int k = 0; k < run; k++) lines.push_back(Boundary8M - LineW'(run / 2) + LineW'(k));
+    foreach (lines[k]) send(lines[k]);
+    expect_lines("first pass", '{});
+    foreach (lines[k]) send(lines[k]);
+    expected = lines[1:$];
+    expected.push_back(lines[0]);
+    expect_lines("second pass predicts every node", expected);
+
+    // A power-of-two pitch gets distinct full-size sets as well.
+    if (Sets == 2048) begin
+      start("8 MiB straddle at a 4 KiB pitch");
+      set_static(1, 1);
+      lines.delete();
+      for (int k = 0; k < 2047; k++)
+      lines.push_back(Boundary8M - LineW'(64 * 1023) + LineW'(64 * k));
+      foreach (lines[k]) send(lines[k]);
+      expect_lines("first pass", '{});
+      foreach (lines[k]) send(lines[k]);
+      expected = lines[1:$];
+      expected.push_back(lines[0]);
+      expect_lines("second pass predicts every node", expected);
+    end
+
+    // Distance History: line k trains line k - History, so line 0 predicts line History.
+    start("longest distance");
+    set_static(History, 2);
+    for (int k = 0; k < History + 6; k++) send(46'h1000_0000 + LineW'(k * 4099));
     drain();
     walk('{46'h1000_0000, 46'h1000_0000 + LineW'(5 * 4099)});
-    expect_lines("distance 64 successors",
-                 '{46'h1000_0000 + LineW'(64 * 4099), 46'h1000_0000 + LineW'(69 * 4099)});
+    expect_lines(
+        "longest distance successors",
+        '{46'h1000_0000 + LineW'(History * 4099), 46'h1000_0000 + LineW'((History + 5) * 4099)});
 
     // Distance 2 back to back: A B C D E trains A->C, B->D, C->E.
     start("distance 2 back to back");
@@ -516,21 +709,6 @@ module apf_corr_tb;
     drain();
     walk('{B, C, A});
     expect_lines("distance 2 successors", '{D, E, C});
-
-    // Back to back at distance 1 the held entry carries the write of the access before. A's
-    // entry {B} is replaced by the alias's when A trains the alias, so C starts a new entry for A
-    // instead of adding to {B}.
-    start("distance 1 back to back on one index");
-    set_static(1, 2);
-    alias_a = A ^ 46'h1053;
-    walk('{A, B});
-    send(alias_a);
-    send(A);
-    send(C);
-    drain();
-    walk('{A});
-    expect_lines("back-to-back forwarding", '{B, C});
-
     // FIFO exit spacing: 2 cycles at distance 1, 3 at larger distances, 1 when disabled. The
     // checker compares every cycle's pop with the spacing rule.
     start("exit spacing");
@@ -598,7 +776,7 @@ module apf_corr_tb;
     walk('{A, B, C, D, A, B, C, D});
     expect_lines("sampled predictions", '{B, B});
 
-    // Six bursts against four slots while stalled: two drops.
+    // Six bursts against the burst FIFO while stalled: the rest are dropped.
     start("burst drops");
     set_static(1, 1);
     walk('{A, B, C, D, E, A});
@@ -607,8 +785,10 @@ module apf_corr_tb;
     walk('{A, B, C, D, A, B});
     idle(5);
     cand_ready = 1'b1;
-    expect_lines("four bursts kept", '{B, C, D, E});
-    check("two burst drops", (burst_drops == 2) && (age_outs == 0));
+    expected   = '{B, C, D, E, A, B};
+    expected   = expected[0:BurstDepth-1];
+    expect_lines("a FIFO of bursts kept", expected);
+    check("the other bursts dropped", (burst_drops == 6 - BurstDepth) && (age_outs == 0));
 
     // Age limit 2 ticks: a burst that waits 32 cycles ages out, counted once.
     start("age-out");
@@ -652,15 +832,26 @@ module apf_corr_tb;
     check("exit timing in the directed tests", timing_errors == 0);
     check("sweep window in the directed tests", sweep_errors == 0);
 
-    // A pointer chase over 48 lines, some sharing an index, with random jumps, settings, gaps,
+    // A pointer chase over 48 lines, many sharing a set, with random jumps, settings, gaps,
     // stalls, levels, enables and rare flushes. The queue is held to the intake FIFO's 8 entries.
     // Every burst push is compared with the reference.
     start("random traffic");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("apf_corr_tb: seed %0d", seed);
     void'($urandom(seed));
+    // Every fourth line is random, the next shares its set, the next is an alias of it and the
+    // last sits in set 0, set 2046 or the random line's set.
     for (int k = 0; k < 48; k++) begin
-      pool[k] = (k % 3 == 0 && k > 0) ? pool[k-1] ^ 46'h1053 : LineW'({$urandom, $urandom});
+      case (k % 4)
+        0: pool[k] = LineW'({$urandom, $urandom});
+        1: pool[k] = line_at(full_index(pool[k-1]), 21'($urandom));
+        2: pool[k] = alias_of(pool[k-(1+$urandom%2)]);
+        default: begin
+          run = int'($urandom % 3);
+          pool[k] =
+              line_at((run == 0) ? 0 : (run == 1) ? 2046 : full_index(pool[k-3]), 21'($urandom));
+        end
+      endcase
     end
     for (int k = 0; k < 48; k++) chase[k] = int'($urandom % 48);
     for (int n = 0, at = 0; n < 30000; n++) begin
