@@ -79,7 +79,7 @@ module apf_corr
   typedef struct packed {
     logic [LineW-1:0]        line;
     key_t                    key;
-    logic                    adjacent;      // distance 1, trained from the held entry
+    logic                    adjacent;      // distance 1, trained from the held set
     logic                    pair;          // degree 2 or more
     fill_e                   fill;
     logic                    sampled;       // adaptive at level 0
@@ -90,7 +90,7 @@ module apf_corr
     access_t access;
     logic    train;  // the history held at least distance lines
     key_t    past;   // key of P
-    logic    same;   // P and M share an index
+    logic    same;   // P and M share a set
   } work_t;
 
   // FUNCTIONS
