@@ -423,10 +423,10 @@ module apf_corr
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CorrWays-1:0] match;
   logic hit;
-  // Valid and tag were matched above.
+  // Way of M, way 0 first. Its valid bit and tag were matched already.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t found;
-  /* verilator lint_on UNUSEDSIGNAL */  // way of M, way 0 first
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pair;
   logic suppress;
   logic push;
