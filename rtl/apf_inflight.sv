@@ -1,4 +1,4 @@
-// In-flight table of issued prefetches: one token per entry, freed by the line's fill done.
+// In-flight table that holds a token for each issued prefetch until its fill done.
 module apf_inflight
   import apf_pkg::*;
 #(

@@ -18,7 +18,7 @@ module apf_issue
     output logic  [NumEngines-1:0] cand_ready_o,
 
     // SETTINGS
-    // Only the cap, LLC sampling, age limit and in-flight timeout are read here.
+    // Only the flush command, the cap, LLC sampling, age limit and in-flight timeout are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input settings_t settings_i,
     input cmd_t      cmd_i,

@@ -114,7 +114,6 @@ module apf_spatial
     return result;
   endfunction
 
-
   function automatic logic [SlotW-1:0] encode(input logic [Regions-1:0] bits);
     logic [SlotW-1:0] result;
     result = '0;

@@ -283,7 +283,7 @@ module apf_stream
 
   always_comb begin : p_compare
     for (int t = 0; t < Trackers; t++) begin
-      // The region bit is folded into both match terms.
+      // Only the match terms and the direction bits of the probe are read here.
       /* verilator lint_off UNUSEDSIGNAL */
       probe_t relation;
       /* verilator lint_on UNUSEDSIGNAL */
