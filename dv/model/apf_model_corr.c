@@ -2,29 +2,33 @@
 
 #include "apf_model_state.h"
 
-#define SLOTS_NEAR 2  // read entry(M), write entry(P)
-#define SLOTS_FAR 3   // read entry(M), read entry(P), write entry(P)
+#define SLOTS_NEAR 2  // read set(M), write set(P)
+#define SLOTS_FAR 3   // read set(M), read set(P), write set(P)
 #define SLOTS_SKIPPED 1
 
-#define CORR_HASH_BITS 12
-#define CORR_POLY_LOW 0x053u  // x^6 + x^4 + x + 1
+#define CORR_TAG_LOW 11
+#define CORR_TAG_MASK 0x1FFFFFu  // line bits 31:11
 
-// Remainder of the line modulo x^12 + x^6 + x^4 + x + 1 over GF(2). The
-// running power x^b mod P is stepped by a shift, and bit 12 folds back.
-uint32_t corr_hash(uint64_t line) {
-  uint32_t power = 1;
-  uint32_t hash = 0;
-  for (int b = 0; b < 46; b++) {
-    if ((line >> b) & 1u) hash ^= power;
-    power <<= 1;
-    if (power >> CORR_HASH_BITS) power = (power & ((1u << CORR_HASH_BITS) - 1)) ^ CORR_POLY_LOW;
-  }
-  return hash;
+uint32_t corr_index(uint64_t line) { return (uint32_t)(line % CORR_MODULUS); }
+
+// A reduced table keeps the low bits of the full index
+uint32_t corr_set(uint64_t line) { return corr_index(line) % CORR_SETS; }
+
+uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> CORR_TAG_LOW) & CORR_TAG_MASK); }
+
+// The valid way with the line's tag, way 0 first
+static int corr_find(const successor_set_t *set, uint64_t line) {
+  for (int w = 0; w < CORR_WAYS; w++)
+    if (set->way[w].valid && set->way[w].tag == corr_tag(line)) return w;
+  return -1;
 }
 
-uint32_t corr_index(uint64_t line) { return corr_hash(line) & (CORR_ENTRIES - 1); }
-
-uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> 12) & 0xFFF); }
+// An invalid way, way 0 first, else the way that was not written last
+static int corr_victim(const successor_set_t *set) {
+  for (int w = 0; w < CORR_WAYS; w++)
+    if (!set->way[w].valid) return w;
+  return 1 - set->mru;
+}
 
 void corr_clear(void) {
   memset(m.successor, 0, sizeof m.successor);
@@ -36,8 +40,10 @@ void corr_clear(void) {
 // The table is read when the access leaves, and its candidates wait for their
 // due cycle with the settings of the leave
 static void corr_predict(uint64_t line, int level, int distance) {
-  const successor_t *entry = &m.successor[corr_index(line)];
-  if (!entry->valid || entry->tag != corr_tag(line)) return;
+  const successor_set_t *set = &m.successor[corr_set(line)];
+  int way = corr_find(set, line);
+  if (way < 0) return;
+  const successor_t *entry = &set->way[way];
   if (m.corr_due_count == CORR_DUE_SLOTS) {
     model_fail("correlation: more than %d predictions waiting", CORR_DUE_SLOTS);
     return;
@@ -81,20 +87,20 @@ static void corr_release(void) {
 static void corr_train(uint64_t line, int distance) {
   if (m.corr_history_count >= distance) {
     uint64_t previous = m.corr_history[distance - 1];
-    successor_t *entry = &m.successor[corr_index(previous)];
-    if (entry->valid && entry->tag == corr_tag(previous)) {
+    successor_set_t *set = &m.successor[corr_set(previous)];
+    int way = corr_find(set, previous);
+    if (way >= 0) {
+      successor_t *entry = &set->way[way];
       if (entry->succ0 != line) {
         entry->succ1 = entry->succ0;
         entry->succ1_valid = 1;
         entry->succ0 = line;
       }
     } else {
-      entry->valid = 1;
-      entry->tag = corr_tag(previous);
-      entry->succ0 = line;
-      entry->succ1 = 0;
-      entry->succ1_valid = 0;
+      way = corr_victim(set);
+      set->way[way] = (successor_t){.valid = 1, .tag = corr_tag(previous), .succ0 = line};
     }
+    set->mru = way;
   }
 
   memmove(&m.corr_history[1], &m.corr_history[0], (CORR_HISTORY - 1) * sizeof m.corr_history[0]);

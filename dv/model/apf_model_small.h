@@ -13,7 +13,7 @@
 #define SPATIAL_ENTRIES 8
 #define PATTERN_ENTRIES 64
 #define PATTERN_BUFFER 2
-#define CORR_ENTRIES 64
+#define CORR_ENTRIES 64  // 32 sets of two ways
 #define CORR_HISTORY 8
 
 #endif

@@ -52,7 +52,7 @@
 #define PATTERN_BUFFER 4  // PatternBuffer
 #endif
 #ifndef CORR_ENTRIES
-#define CORR_ENTRIES 4096  // CorrEntries
+#define CORR_ENTRIES 4096  // CorrEntries, two ways a set
 #endif
 #ifndef CORR_HISTORY
 #define CORR_HISTORY 64  // CorrHistory
@@ -67,7 +67,10 @@
 #define STRIDE_WAY_BITS LOG2_OF(STRIDE_WAYS)
 #define POLLUTION_WORDS (POLLUTION_BITS / 64)
 #define SPATIAL_SWEEP_CYCLES PATTERN_ENTRIES  // one entry a cycle
-#define CORR_SWEEP_CYCLES CORR_ENTRIES
+#define CORR_WAYS 2
+#define CORR_SETS (CORR_ENTRIES / CORR_WAYS)
+#define CORR_MODULUS 2047u  // set 2047 of the full table is never used
+#define CORR_SWEEP_CYCLES CORR_SETS  // one set a cycle
 
 _Static_assert((1 << STRIDE_SET_BITS) == STRIDE_SETS && STRIDE_SETS <= 32, "stride sets");
 _Static_assert((1 << STRIDE_WAY_BITS) == STRIDE_WAYS && STRIDE_WAYS >= 2 && STRIDE_WAYS <= 8, "stride ways");
@@ -75,7 +78,8 @@ _Static_assert(POLLUTION_BITS >= 64 && (POLLUTION_BITS & (POLLUTION_BITS - 1)) =
                "pollution bits");
 _Static_assert((PATTERN_ENTRIES & (PATTERN_ENTRIES - 1)) == 0 && PATTERN_ENTRIES >= 32 && PATTERN_ENTRIES <= 2048,
                "pattern entries");
-_Static_assert((CORR_ENTRIES & (CORR_ENTRIES - 1)) == 0 && CORR_ENTRIES <= 4096, "correlation entries");
+_Static_assert((CORR_ENTRIES & (CORR_ENTRIES - 1)) == 0 && CORR_ENTRIES >= 4 && CORR_ENTRIES <= 4096,
+               "correlation entries");
 _Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 48, "above the port widths");
 
 // FIXED SIZES
@@ -273,6 +277,12 @@ typedef struct {
   int succ1_valid;
 } successor_t;
 
+// One row of the successor SRAM
+typedef struct {
+  successor_t way[CORR_WAYS];
+  int mru;  // the way written last
+} successor_set_t;
+
 typedef struct {
   uint64_t line;
   uint64_t cycle;
@@ -377,7 +387,7 @@ typedef struct {
   int spatial_due_count;
 
   // CORRELATION ENGINE
-  successor_t successor[CORR_ENTRIES];
+  successor_set_t successor[CORR_SETS];
   uint64_t corr_history[CORR_HISTORY];
   int corr_history_count;
   corr_due_t corr_due[CORR_DUE_SLOTS];
@@ -519,8 +529,8 @@ void spatial_cycle(void);
 void spatial_clear(void);
 void corr_pop(void);
 void corr_clear(void);
-uint32_t corr_hash(uint64_t line);
 uint32_t corr_index(uint64_t line);
+uint32_t corr_set(uint64_t line);
 uint32_t corr_tag(uint64_t line);
 
 #endif

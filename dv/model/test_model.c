@@ -21,6 +21,7 @@
 #define STRIDE_AND_STREAM 0x333u
 #define SWEEP_BIT 0x100u
 #define SWEEP_DONE_CYCLES 4100  // both table sweeps are over
+#define SWEEP_LONGEST (SPATIAL_SWEEP_CYCLES > CORR_SWEEP_CYCLES ? SPATIAL_SWEEP_CYCLES : CORR_SWEEP_CYCLES)
 
 static int passed;
 static int failed;
@@ -1489,9 +1490,12 @@ static void corr_forget(void) {
   for (int i = 0; i < 32; i++) touch(PC_Q, next++, 0);
 }
 
-// Another line with the same index, with a different tag when the flipped bit
-// lies in 23:12 and with the same tag when it lies above
-static uint64_t corr_alias(uint64_t line, int bit) { return line ^ (1ull << bit) ^ corr_hash(1ull << bit); }
+// Lines with the same index. A step of 2,047 lines changes the tag when the
+// line is not the first of its 2,048-line block, and a step of 2,047 << 32
+// keeps line bits 31:0 and so the tag.
+static uint64_t corr_conflict(uint64_t line, int step) { return line + (uint64_t)step * CORR_MODULUS; }
+
+static uint64_t corr_alias(uint64_t line) { return line + ((uint64_t)CORR_MODULUS << 32); }
 
 static void test_corr_distance(void) {
   // Distance 1: A, B, C, then A predicts B
@@ -1510,7 +1514,7 @@ static void test_corr_distance(void) {
   // At distance 2, B, N, C, D with N an alias of B (same index and tag)
   // give B's entry succ0 D and succ1 C without any prediction on the way
   for (int degree = 1; degree <= 2; degree++) {
-    uint64_t n = corr_alias(b, 24);
+    uint64_t n = corr_alias(b);
     uint64_t d = CORR_BASE + 3;
     expect(corr_index(n) == corr_index(b) && corr_tag(n) == corr_tag(b), "corr: N aliases B");
     start_after_sweep(CORR_ONLY, 1);
@@ -1552,51 +1556,219 @@ static void test_corr_distance(void) {
 }
 
 static int corr_distinct(const uint64_t *lines, int count) {
-  static uint32_t seen[4096 / 32];
+  static uint32_t seen[2048 / 32];
   int distinct = 0;
-  for (int i = 0; i < 4096 / 32; i++) seen[i] = 0;
+  for (int i = 0; i < 2048 / 32; i++) seen[i] = 0;
   for (int i = 0; i < count; i++) {
-    uint32_t index = corr_index(lines[i]);
-    if (!(seen[index / 32] >> (index % 32) & 1)) distinct++;
-    seen[index / 32] |= 1u << (index % 32);
+    uint32_t set = corr_set(lines[i]);
+    if (!(seen[set / 32] >> (set % 32) & 1)) distinct++;
+    seen[set / 32] |= 1u << (set % 32);
   }
   return distinct;
 }
 
-// Bit 12 folds back as x^6 + x^4 + x + 1, and any 12 consecutive line bits
-// reach every entry
-static void test_corr_hash(void) {
-  static uint64_t lines[4096];
-  uint64_t line = 0x600123;
-  uint64_t partner = line ^ (1ull << 12) ^ 0x53;
-  expect_value(corr_index(partner), corr_index(line), "corr hash: bit 12 shares an index with bits 6, 4, 1 and 0");
-  expect(corr_tag(partner) != corr_tag(line), "corr hash: bit 12 changes the tag");
-  expect_value(corr_hash(line), 0xD61, "corr hash: remainder of 0x600123");
-  expect_value(corr_hash(1ull << 24), 0x156, "corr hash: remainder of x^24");
-  expect_value(corr_index(line), 0xD61 & (CORR_ENTRIES - 1), "corr hash: index takes the low bits");
-  expect_value(corr_tag(line), 0x600, "corr hash: tag is bits 23:12");
-  expect_value(corr_index(corr_alias(line, 36)), corr_index(line), "corr hash: alias through bit 36");
-  expect_value(corr_tag(corr_alias(line, 36)), corr_tag(line), "corr hash: alias keeps the tag");
+// End-around-carry sum of the 11-bit chunks, with 2,047 read as 0
+static uint32_t corr_fold(uint64_t line) {
+  uint64_t sum = 0;
+  for (int low = 0; low < 46; low += 11) sum += (line >> low) & 0x7FF;
+  while (sum > 0x7FF) sum = (sum & 0x7FF) + (sum >> 11);
+  return sum == 0x7FF ? 0 : (uint32_t)sum;
+}
 
-  // Twelve line bits, 0 to 5 and 11 to 16, reach every entry
-  for (int k = 0; k < 4096; k++) lines[k] = 0x500000 ^ (uint64_t)(k & 63) ^ ((uint64_t)(k >> 6) << 11);
-  expect_value((uint64_t)corr_distinct(lines, 4096), CORR_ENTRIES, "corr hash: bits 0 to 5 and 11 to 16 reach every entry");
+static uint64_t corr_random(uint64_t *state) {
+  *state ^= *state << 13;
+  *state ^= *state >> 7;
+  *state ^= *state << 17;
+  return *state;
+}
 
-#ifndef APF_SMALL
-  // A smaller table drops index bits 11:6, which carry a column's line bits
-  // 11:6, so these spreads hold at the full size only.
-  for (int k = 0; k < 1024; k++) lines[k] = 0x500000 + 64 * (uint64_t)k;
-  expect_value((uint64_t)corr_distinct(lines, 1024), 1024, "corr hash: column of 1,024 lines at a 64-line pitch");
-  for (int k = 0; k < 32; k++) lines[k] = 0x500040 + 2048 * (uint64_t)k;
-  expect_value((uint64_t)corr_distinct(lines, 32), 32, "corr hash: 32 lines 128 KiB apart get 32 indices");
-  for (int k = 0; k < 512; k++) lines[k] = 0x500040 + 2048 * (uint64_t)(k / 16) + (uint64_t)(k % 16);
-  expect_value((uint64_t)corr_distinct(lines, 512), 512, "corr hash: 32 nodes of 16 lines, 128 KiB apart, get 512 indices");
-#endif
+static void test_corr_index(void) {
+  static uint64_t lines[2048];
+  expect_value(corr_index(2046), 2046, "corr index: line 2046 takes the last used set");
+  expect_value(corr_index(2047), 0, "corr index: line 2047 wraps to set 0");
+  expect_value(corr_index(2048), 1, "corr index: line 2048 takes set 1");
+  expect_value(corr_index(0x600123), 0x600123 % 2047, "corr index: remainder of 0x600123");
+  expect_value(corr_tag(0x600123), 0xC00, "corr index: tag is line bits 31:11");
+  expect_value(corr_tag((0x5ull << 32) | 0xFFFFF923ull), 0x1FFFFF, "corr index: tag stops at bit 31");
+  expect_value(corr_set(0x600123), (0x600123 % 2047) % CORR_SETS, "corr index: the set takes the low index bits");
+  expect_value(corr_set(2047 + 5), corr_set(5), "corr index: sets repeat every 2,047 lines");
+
+  uint64_t state = 0x2545F4914F6CDD1Dull;
+  int folded = 1;
+  for (int i = 0; i < 100000; i++) {
+    uint64_t line = corr_random(&state) & LINE_MASK;
+    if (corr_index(line) != corr_fold(line)) folded = 0;
+  }
+  expect(folded, "corr index: the remainder is the end-around sum of 11-bit chunks");
+
+  // Lines that are one line
+  uint64_t block = 0x1234ull << 11;
+  expect_value(corr_index(block + 2047), corr_index(block), "corr index: lines 0 and 2,047 of a block share the set");
+  expect_value(corr_tag(block + 2047), corr_tag(block), "corr index: and the tag");
+  expect_value(corr_index(corr_alias(0x600123)), corr_index(0x600123), "corr index: bits 45:32 alias the set");
+  expect_value(corr_tag(corr_alias(0x600123)), corr_tag(0x600123), "corr index: bits 45:32 keep the tag");
+  expect(corr_tag(corr_conflict(0x600123, 1)) != corr_tag(0x600123), "corr index: 2,047 lines on changes the tag");
+
+  if (!FULL_SIZES) {
+    expect_value(corr_set(0x600123 + 32), corr_set(0x600123), "corr index: lines 32 apart share one of 32 sets");
+    return;
+  }
+
+  // Runs of 2,047 lines at power-of-two pitches take every set but 2047,
+  // and the pitches of 23 and 89 lines reach 89 and 23 sets
+  int spread = 1;
+  for (int shift = 0; shift <= 34; shift++) {
+    uint64_t base = corr_random(&state) & ((1ull << 40) - 1);
+    for (int k = 0; k < 2047; k++) lines[k] = (base + ((uint64_t)k << shift)) & LINE_MASK;
+    if (corr_distinct(lines, 2047) != 2047) spread = 0;
+  }
+  expect(spread, "corr index: 2,047 lines a power of two apart take 2,047 sets");
+  for (int k = 0; k < 2047; k++) lines[k] = 0x500000 + 23 * (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 2047), 89, "corr index: a pitch of 23 lines reaches 89 sets");
+  for (int k = 0; k < 2047; k++) lines[k] = 0x500000 + 89 * (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 2047), 23, "corr index: a pitch of 89 lines reaches 23 sets");
+  int unused = 1;
+  for (int i = 0; i < 100000; i++)
+    if (corr_set(corr_random(&state) & LINE_MASK) == 2047) unused = 0;
+  expect(unused, "corr index: set 2047 is never used");
+}
+
+// The way of the line's set that holds its tag
+static const successor_t *corr_way(uint64_t line) {
+  const successor_set_t *set = &m.successor[corr_set(line)];
+  for (int w = 0; w < CORR_WAYS; w++)
+    if (set->way[w].valid && set->way[w].tag == corr_tag(line)) return &set->way[w];
+  return NULL;
+}
+
+static int corr_way_of(uint64_t line) {
+  const successor_t *way = corr_way(line);
+  return way ? (int)(way - m.successor[corr_set(line)].way) : -1;
+}
+
+// Pairs of accesses at distance 1 record A, B, C and D, four lines of one set
+// with different tags. Predictions at distance 64 train nothing, so they show
+// that a read leaves mru: C then replaces A, which was read last. Training C
+// again makes it the last written, and D replaces B.
+static void corr_record(uint64_t line, uint64_t successor) {
+  touch(PC_P, line, 1);
+  touch(PC_P, successor, 1);
+  idle(10);
+}
+
+static void corr_predictions(int on) {
+  idle(8);
+  corr_row(on ? 0x10240 : 0x10201);
+  corr_forget();
+}
+
+static void test_corr_ways(void) {
+  uint64_t a = CORR_BASE + 0x10, b = corr_conflict(a, 1), c = corr_conflict(a, 2), d = corr_conflict(a, 3);
+  uint64_t next = CORR_BASE + 0x400, other = CORR_BASE + 0x600;
+  const successor_set_t *set = &m.successor[corr_set(a)];
+  expect(corr_set(b) == corr_set(a) && corr_set(c) == corr_set(a) && corr_set(d) == corr_set(a), "corr ways: one set");
+  expect(corr_tag(b) != corr_tag(a) && corr_tag(c) != corr_tag(b) && corr_tag(d) != corr_tag(c), "corr ways: four tags");
+  int apart = corr_set(other) != corr_set(a);
+  for (uint64_t i = 0; i < 5; i++) apart &= corr_set(next + i) != corr_set(a);
+  expect(apart, "corr ways: successors in other sets");
+
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  corr_record(a, next);
+  expect_value((uint64_t)corr_way_of(a), 0, "corr ways: first line allocates way 0");
+  corr_record(b, next + 1);
+  expect_value((uint64_t)corr_way_of(b), 1, "corr ways: second line allocates the invalid way 1");
+  expect_value((uint64_t)set->mru, 1, "corr ways: the allocation sets mru");
+
+  corr_predictions(1);
+  touch(PC_P, b, 1);
+  idle(CORR_WAIT);
+  expect(issue_from(next + 1, 3, 1) == 0, "corr ways: hit in way 1");
+  touch(PC_P, a, 1);
+  idle(CORR_WAIT);
+  expect(issue_from(next, 3, 1) == 0, "corr ways: hit in way 0");
+  expect_value((uint64_t)set->mru, 1, "corr ways: a prediction leaves mru");
+  touch(PC_P, other, 1);
+
+  corr_predictions(0);
+  corr_record(c, next + 2);
+  expect_value((uint64_t)corr_way_of(c), 0, "corr ways: a full set replaces the way that is not mru");
+  expect(corr_way(a) == NULL && corr_way(b) != NULL, "corr ways: the line read last is replaced");
+  corr_forget();
+  corr_record(c, next + 3);
+  expect(issue_from(next + 2, 3, 1) == 0, "corr ways: C predicts on its way");
+  expect_value((uint64_t)set->mru, 0, "corr ways: a training hit sets mru");
+  expect(corr_way(c) != NULL && corr_way(c)->succ0 == next + 3 && corr_way(c)->succ1_valid &&
+             corr_way(c)->succ1 == next + 2,
+         "corr ways: a training hit shifts the successors");
+  corr_record(d, next + 4);
+  expect(corr_way_of(d) == 1 && corr_way(b) == NULL && corr_way_of(c) == 0, "corr ways: the next allocation replaces way 1");
+
+  corr_predictions(1);
+  touch(PC_P, d, 1);
+  idle(CORR_WAIT);
+  expect_value((uint64_t)outstanding(), 1, "corr ways: the new line predicts");
+  expect(issue_from(next + 4, 3, 1) == 0, "corr ways: with its own successor");
+  touch(PC_P, b, 1);
+  idle(CORR_WAIT);
+  expect_value((uint64_t)outstanding(), 0, "corr ways: the replaced line predicts nothing");
+}
+
+// Lines 2,046 and 2,047 of a block fall in the last set and in set 0. Lines
+// 0 and 2,047 of one block are one line to the table.
+static void test_corr_wrap(void) {
+  uint64_t block = 0x40ull << 11;
+  uint64_t last = block + 2046, wrapped = block + 2047, first = block, next = CORR_BASE + 0x900;
+  expect_value(corr_index(last), corr_index(block) == 0 ? 2046 : corr_index(block) - 1, "corr wrap: line 2,046 of the block");
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  touch(PC_P, last, 1);
+  touch(PC_P, next, 1);
+  touch(PC_P, first, 1);
+  touch(PC_P, next + 1, 1);
+  idle(10);
+  expect(corr_way(last) != NULL && corr_way(last)->succ0 == next, "corr wrap: line 2,046 keeps its successor");
+  expect(corr_way(first) != NULL && corr_way(first)->succ0 == next + 1, "corr wrap: line 0 keeps its successor");
+  corr_forget();
+  touch(PC_P, wrapped, 1);
+  idle(CORR_WAIT);
+  expect_value((uint64_t)outstanding(), 1, "corr wrap: line 2,047 hits on line 0");
+  expect(issue_from(next + 1, 3, 1) == 0, "corr wrap: with line 0's successor");
+}
+
+// A 2,048-node list in the lines from 0x1FC00 to 0x203FF (byte addresses
+// 0x7F0000 to 0x80FFFF) keeps every node, its first and last node sharing a
+// set in two ways
+static void test_corr_straddle(void) {
+  static uint64_t nodes[2048];
+  uint64_t state = 0x9E3779B97F4A7C15ull;
+  for (int i = 0; i < 2048; i++) nodes[i] = 0x1FC00 + (uint64_t)i;
+  for (int i = 2047; i > 0; i--) {
+    int j = (int)(corr_random(&state) % (uint64_t)(i + 1));
+    uint64_t swap = nodes[i];
+    nodes[i] = nodes[j];
+    nodes[j] = swap;
+  }
+  expect_value((uint64_t)corr_distinct(nodes, 2048), 2047, "corr straddle: 2,048 lines take 2,047 sets");
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  for (int i = 0; i < 2048; i++) {
+    touch(PC_P, nodes[i], 1);
+    idle(2);
+  }
+  touch(PC_P, nodes[0], 1);
+  idle(10);
+  int kept = 0;
+  for (int i = 0; i < 2048; i++) {
+    const successor_t *way = corr_way(nodes[i]);
+    if (way != NULL && way->succ0 == nodes[(i + 1) % 2048]) kept++;
+  }
+  expect_value((uint64_t)kept, 2048, "corr straddle: every node keeps its successor");
 }
 
 // P and M share an index with different tags, N shares P's index and tag
 static void test_corr_same_index(void) {
-  uint64_t p = 0x600123, mline = corr_alias(p, 12), n = corr_alias(p, 24), y = 0x700000;
+  uint64_t p = 0x600123, mline = corr_conflict(p, 1), n = corr_alias(p), y = 0x700000;
   expect_value(corr_index(mline), corr_index(p), "same index: M aliases P");
   expect(corr_tag(mline) != corr_tag(p), "same index: M and P differ in tag");
   expect_value(corr_index(n), corr_index(p), "same index: N aliases P");
@@ -1728,10 +1900,10 @@ static void test_sweep(void) {
 
   start(0);
   write_cycle(0x008, CORR_ONLY);
-  idle(4091 - 1);
+  idle(2043 - 1);
   touch(PC_P, CORR_BASE, 1);
   touch(PC_P, CORR_BASE + 64, 1);
-  expect_read(0x2D0, 1, "sweep: correlation drops until cycle 4095");
+  expect_read(0x2D0, 1, "sweep: correlation drops until cycle 2047, one set a cycle");
   idle(40);
   expect_read(0x010, 0, "sweep: STATUS bit 8 clear after both sweeps");
 
@@ -2290,12 +2462,19 @@ static void test_table_sizes(void) {
   expect(error_has("in flight,"), "sizes: no request past the in-flight entries");
   end_cycle();
 
-  // Each sweep takes one cycle per entry
+  // The pattern sweep takes one cycle per entry and the successor sweep one
+  // per set. An access leaving in the last cycle of the second is dropped.
   start(0);
-  idle(CORR_SWEEP_CYCLES - 12);
-  expect_read(0x010, SWEEP_BIT, "sizes: the correlation sweep runs");
+  write_cycle(0x008, CORR_ONLY);
+  idle(CORR_SWEEP_CYCLES - 5 - 1);
+  touch(PC_P, CORR_BASE, 1);
+  touch(PC_P, CORR_BASE + 64, 1);
+  expect_read(0x2D0, 1, "sizes: the correlation sweep takes one cycle per set");
+  start(0);
+  idle(SWEEP_LONGEST - 12);
+  expect_read(0x010, SWEEP_BIT, "sizes: the longer sweep runs");
   idle(20);
-  expect_read(0x010, 0, "sizes: the sweeps end after one cycle per entry");
+  expect_read(0x010, 0, "sizes: the sweeps end after their last entry or set");
 
   // Correlation history, at its own depth and one beyond
   for (int extra = 0; extra <= (CORR_HISTORY < 64); extra++) {
@@ -2537,16 +2716,19 @@ int main(void) {
   if (FULL_SIZES) test_spatial_pairs();  // 64 fillers, whose writes alias in 64 pattern entries
   if (FULL_SIZES) test_spatial_apply();  // 64 fillers, whose writes alias in 64 pattern entries
   if (FULL_SIZES) test_spatial_due_sampling();  // 64 fillers, whose writes alias in 64 pattern entries
-  test_corr_hash();
+  test_corr_index();
+  test_corr_ways();
+  test_corr_wrap();
+  if (FULL_SIZES) test_corr_straddle();  // 2,048 nodes in 64 entries
   if (FULL_SIZES) test_corr_distance();  // distance 64, beyond the 8-line history
   test_corr_same_index();
-  if (FULL_SIZES) test_corr_exit();  // distance 64, and lines 64 apart share an entry
+  if (FULL_SIZES) test_corr_exit();  // distance 64, and lines 64 apart share a set and a tag
   test_corr_due();
-  if (FULL_SIZES) test_corr_due_sampling();  // lines 256 apart share one of 64 successor entries
-  if (FULL_SIZES) test_sweep();  // sweeps of 2,048 and 4,096 cycles
+  if (FULL_SIZES) test_corr_due_sampling();  // lines 256 apart share a set and a tag
+  if (FULL_SIZES) test_sweep();  // sweeps of 2,048 cycles
   if (FULL_SIZES) test_covered_footprint();  // 64 fillers, whose writes alias in 64 pattern entries
   if (FULL_SIZES) test_covered_intake();  // 8-entry intake FIFO
-  if (FULL_SIZES) test_covered_region();  // loop lines 4 KiB apart share one of 64 successor entries
+  if (FULL_SIZES) test_covered_region();  // loop lines 4 KiB apart share a set and a tag
   if (FULL_SIZES) test_disable();  // 64 fillers, whose writes alias in 64 pattern entries
   if (FULL_SIZES) test_event_cycles();  // 8-entry intake FIFO and 4-entry write buffer
   test_epoch_registers();
