@@ -1,38 +1,16 @@
-// Index of a line under the rotated fold and under the remainder modulo
-// x^12 + x^6 + x^4 + x + 1, the two correlation index hashes the specification has used
-function automatic logic [11:0] corr_fold_index(input logic [LineW-1:0] line);
-  return line[11:0] ^ {line[17:12], line[23:18]} ^ line[35:24] ^ {2'b00, line[45:36]};
-endfunction
-
-function automatic logic [11:0] corr_remainder_index(input logic [LineW-1:0] line);
-  logic [11:0] power = 12'h001;
-  logic [11:0] index = '0;
-  for (int b = 0; b < LineW; b++) begin
-    if (line[b]) index ^= power;
-    power = power[11] ? {power[10:0], 1'b0} ^ 12'h053 : {power[10:0], 1'b0};
-  end
-  return index;
-endfunction
-
-// Random lines of one L2 set. Each takes a successor entry of its own under either hash, and
-// none shares one with the other line given, so under either hash no entry is overwritten by
-// another of these lines.
-task automatic corr_spread_lines(input logic [LineW-1:0] set_line,
-                                 input logic [LineW-1:0] pad_line, input int count,
-                                 output logic [LineW-1:0] lines[$]);
-  bit fold_taken[logic [11:0]];
-  bit remainder_taken[logic [11:0]];
-  fold_taken[corr_fold_index(pad_line)] = 1;
-  remainder_taken[corr_remainder_index(pad_line)] = 1;
+// Random lines of one L2 set, each in a successor set of its own and none in the set of the
+// other line given, so that no successor set holds two of these lines.
+task automatic corr_spread_lines(input logic [LineW-1:0] set_line, input logic [LineW-1:0] pad_line,
+                                 input int count, output logic [LineW-1:0] lines[$]);
+  bit taken[int];
+  taken[corr_slot(pad_line)] = 1;
   lines.delete();
   while (lines.size() < count) begin
-    logic [LineW-1:0] line = LineW'((longint'(rng.range(1, (1 << 17) - 1)) << 11)) |
-                             (set_line & LineW'(11'h7FF));
-    logic [11:0] fold = corr_fold_index(line);
-    logic [11:0] remainder = corr_remainder_index(line);
-    if (fold_taken.exists(fold) || remainder_taken.exists(remainder)) continue;
-    fold_taken[fold] = 1;
-    remainder_taken[remainder] = 1;
+    logic [LineW-1:0] line = LineW'((longint'(rng.range(
+        1, (1 << 17) - 1
+    )) << 11)) | (set_line & LineW'(11'h7FF));
+    if (taken.exists(corr_slot(line))) continue;
+    taken[corr_slot(line)] = 1;
     lines.push_back(line);
   end
 endtask
@@ -45,16 +23,17 @@ function automatic void corr_sa_probes(input logic [LineW-1:0] first_order[$],
   bit taken[logic [LineW-1:0]];
   logic [LineW-1:0] next_of[2][logic [LineW-1:0]];
   for (int i = 0; i + 1 < first_order.size(); i++) next_of[0][first_order[i]] = first_order[i+1];
-  for (int i = 0; i + 1 < second_order.size(); i++)
-    next_of[1][second_order[i]] = second_order[i+1];
+  for (int i = 0; i + 1 < second_order.size(); i++) next_of[1][second_order[i]] = second_order[i+1];
   probes.delete();
   // only the older part of the last pass, which the L2 set has evicted
   for (int i = 0; i < second_order.size() - 20 && probes.size() < count; i++) begin
     logic [LineW-1:0] line = second_order[i];
     bit clash = 0;
-    for (int o = 0; o < 2; o++) if (next_of[o].exists(line) && taken.exists(next_of[o][line])) clash = 1;
+    for (int o = 0; o < 2; o++)
+    if (next_of[o].exists(line) && taken.exists(next_of[o][line])) clash = 1;
     foreach (taken[other])
-      for (int o = 0; o < 2; o++) if (next_of[o].exists(other) && next_of[o][other] == line) clash = 1;
+    for (int o = 0; o < 2; o++)
+    if (next_of[o].exists(other) && next_of[o][other] == line) clash = 1;
     if (clash) continue;
     probes.push_back(line);
     taken[line] = 1;
@@ -74,8 +53,11 @@ task automatic test_corr_static_adaptive();
   localparam int Probes = 8;
   logic [PcW-1:0] pad_pc = 64'h0000_0000_8004_7808;
   logic [PaW-1:0] pad_addr = 52'h0_8700_0040;
-  int unsigned adaptive = (CtrlReset & ~32'hF0) | 32'h1 | ctrl_enable(EngCorr) |
-                          ctrl_adaptive(EngCorr);
+  int unsigned adaptive = (CtrlReset & ~32'hF0) | 32'h1 | ctrl_enable(
+      EngCorr
+  ) | ctrl_adaptive(
+      EngCorr
+  );
   int unsigned static_mode = adaptive & ~ctrl_adaptive(EngCorr);
   logic [LineW-1:0] first_order[$];
   logic [LineW-1:0] second_order[$];
@@ -95,11 +77,11 @@ task automatic test_corr_static_adaptive();
   reg_write(reg_eng_level(EngCorr, 1), row(1, 1, 1));
   reg_write(reg_eng_level(EngCorr, 0), row(1, 1, 1));
   eng_corr_distance = 1;
-  eng_corr_degree = 2;
+  eng_corr_degree   = 2;
   eng_sweep_done();
   set_exact(1);
   first_access = eng_accesses.size();
-  first_issue = eng_issues.size();
+  first_issue  = eng_issues.size();
 
   // epoch 1, static: two orders of one chain give every entry two successors. The chain is
   // longer than an L2 set, so every pass misses.

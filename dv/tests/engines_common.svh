@@ -1,8 +1,12 @@
 // REGISTERS
 localparam int unsigned EngSweepBit = 8;  // STATUS, table sweep running
 localparam int unsigned EngPatternDropCounter = 'h31C;
+localparam int CorrWays = 2;
+localparam int CorrSets = DefaultCfg.CorrEntries / CorrWays;
 localparam int SpatialSweepCycles = DefaultCfg.PatternEntries;  // one entry a cycle
-localparam int CorrSweepCycles = DefaultCfg.CorrEntries;
+localparam int CorrSweepCycles = CorrSets;  // one set a cycle
+localparam int TableSweepCycles = SpatialSweepCycles > CorrSweepCycles ? SpatialSweepCycles :
+    CorrSweepCycles;
 localparam int CorrHistoryDepth = DefaultCfg.CorrHistory;
 localparam int RecentIssueDepth = DefaultCfg.RecentEntries;
 localparam int RecentLineDepth = DefaultCfg.FilterEntries;
@@ -29,9 +33,9 @@ typedef struct {
 } eng_access_t;
 
 bit          eng_record = 1;  // keep the access and issue records
-eng_issue_t  eng_issues[$];
-eng_access_t eng_accesses[$];
-longint      eng_issued_by[NumEngines];
+eng_issue_t  eng_issues                                           [         $];
+eng_access_t eng_accesses                                         [         $];
+longint      eng_issued_by                                        [NumEngines];
 longint      eng_lane_count;
 int          eng_corr_distance = 16;
 int          eng_corr_degree = 4;
@@ -41,16 +45,16 @@ always @(negedge clk) begin
   if (rst_ni && l2 != null && checks_armed && eng_record) begin
     if (issue_valid && issue_ready) begin
       eng_issues.push_back('{line: issue.line, source: issue.source, conf: issue.conf,
-                             fill: issue.fill, cycle: cycle + 1});
+                           fill: issue.fill, cycle: cycle + 1});
       eng_issued_by[issue.source]++;
     end
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (train[lane].valid) begin
         eng_lane_count++;
         eng_accesses.push_back('{line: train[lane].addr[PaW-1:LineOffW], pc: train[lane].pc,
-                                 kind: train[lane].kind, lane: lane, cycle: cycle + 1,
-                                 corr_distance: eng_corr_distance,
-                                 corr_degree: eng_corr_degree, corr_on: eng_corr_on});
+                               kind: train[lane].kind, lane: lane, cycle: cycle + 1,
+                               corr_distance: eng_corr_distance, corr_degree: eng_corr_degree,
+                               corr_on: eng_corr_on});
       end
     end
   end
@@ -88,7 +92,7 @@ function automatic void eng_lines_from(input int first, input engine_e source,
                                        output logic [LineW-1:0] lines[$]);
   lines.delete();
   for (int i = first; i < eng_issues.size(); i++)
-    if (eng_issues[i].source == source) lines.push_back(eng_issues[i].line);
+  if (eng_issues[i].source == source) lines.push_back(eng_issues[i].line);
 endfunction
 
 function automatic string eng_lines_text(input logic [LineW-1:0] lines[$]);
@@ -103,8 +107,12 @@ function automatic void eng_compare_lines(input string where, input logic [LineW
   if (seen.size() != expected.size() || seen != expected) begin
     $display("%s expected:%s", where, eng_lines_text(expected));
     $display("%s issued:  %s", where, eng_lines_text(seen));
-    test_fail($sformatf("%s: %0d lines issued, %0d expected, or a different order", where,
-                        seen.size(), expected.size()));
+    test_fail($sformatf(
+              "%s: %0d lines issued, %0d expected, or a different order",
+              where,
+              seen.size(),
+              expected.size()
+              ));
   end
 endfunction
 
@@ -124,9 +132,8 @@ endfunction
 
 // The pattern a trigger replays after two generations of it with footprints first and second.
 // The second is stored confirmed when the two share a line besides the trigger.
-function automatic logic [RegionLines-1:0] spatial_confirmed(input logic [RegionLines-1:0] first,
-                                                             input logic [RegionLines-1:0] second,
-                                                             input int t);
+function automatic logic [RegionLines-1:0] spatial_confirmed(
+    input logic [RegionLines-1:0] first, input logic [RegionLines-1:0] second, input int t);
   logic [RegionLines-1:0] trigger_bit = RegionLines'(1) << t;
   return (first & second & ~trigger_bit) != '0 ? second : '0;
 endfunction
@@ -167,10 +174,9 @@ task automatic spatial_fill(input logic [PcW-1:0] pc, input logic [LineW-1:0] fi
 endtask
 
 // One trigger on a fresh region, then the spatial requests after it against the reference.
-task automatic spatial_replay(input string where, input logic [PcW-1:0] pc,
-                              input logic [LineW-1:0] region_line, input int t,
-                              input logic [RegionLines-1:0] pattern, input int distance,
-                              input int degree);
+task automatic spatial_replay(
+    input string where, input logic [PcW-1:0] pc, input logic [LineW-1:0] region_line, input int t,
+    input logic [RegionLines-1:0] pattern, input int distance, input int degree);
   int offsets[$];
   logic [LineW-1:0] expected[$];
   logic [LineW-1:0] seen[$];
@@ -190,37 +196,45 @@ endtask
 
 // CORRELATION REFERENCE
 // The successor table and history of the specification, fed with the accesses the engine takes.
+localparam int CorrModulus = 2047;
+
 typedef struct {
   bit               valid;
-  logic [11:0]      tag;
+  logic [20:0]      tag;
   logic [LineW-1:0] succ0;
   bit               succ1_valid;
   logic [LineW-1:0] succ1;
 } corr_entry_t;
 
-corr_entry_t      corr_table[int];
-logic [LineW-1:0] corr_history[$];  // newest first
-logic [LineW-1:0] corr_recent[$];  // recent-issue filter, oldest first
+typedef struct {
+  corr_entry_t way[CorrWays];
+  int          mru;
+} corr_set_t;
 
-// Correlation index, the line's remainder modulo x^12 + x^6 + x^4 + x + 1
-function automatic logic [11:0] corr_index(input logic [LineW-1:0] line);
-  logic [12:0] power = 13'h1;
-  logic [11:0] index = '0;
-  for (int b = 0; b < LineW; b++) begin
-    if (line[b]) index ^= power[11:0];
-    power = power << 1;
-    if (power[12]) power = {1'b0, power[11:0] ^ 12'h053};
-  end
-  return index;
+corr_set_t             corr_table  [int];
+logic      [LineW-1:0] corr_history[$];  // newest first
+logic      [LineW-1:0] corr_recent [$];  // recent-issue filter, oldest first
+
+function automatic int corr_index(input logic [LineW-1:0] line);
+  return int'(64'(line) % 64'(CorrModulus));
 endfunction
 
-function automatic logic [11:0] corr_tag(input logic [LineW-1:0] line);
-  return line[23:12];
+function automatic logic [20:0] corr_tag(input logic [LineW-1:0] line);
+  return line[31:11];
 endfunction
 
-// A table smaller than 4,096 entries takes the low bits of the index
+// A reduced table keeps the low bits of the index
 function automatic int corr_slot(input logic [LineW-1:0] line);
-  return int'(corr_index(line)) % int'(DefaultCfg.CorrEntries);
+  return corr_index(line) % CorrSets;
+endfunction
+
+// The way of the line's set that holds its tag, way 0 first, or -1
+function automatic int corr_way(input logic [LineW-1:0] line);
+  int slot = corr_slot(line);
+  if (!corr_table.exists(slot)) return -1;
+  for (int w = 0; w < CorrWays; w++)
+  if (corr_table[slot].way[w].valid && corr_table[slot].way[w].tag == corr_tag(line)) return w;
+  return -1;
 endfunction
 
 function automatic void corr_ref_clear();
@@ -232,13 +246,13 @@ endfunction
 function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int distance,
                                        input int degree, output logic [LineW-1:0] cands[$]);
   corr_entry_t entry;
-  int index = corr_slot(line);
+  corr_set_t   set;
+  int          way = corr_way(line);
 
   // predict
   cands.delete();
-  if (corr_table.exists(index) && corr_table[index].valid &&
-      corr_table[index].tag == corr_tag(line)) begin
-    entry = corr_table[index];
+  if (way >= 0) begin
+    entry = corr_table[corr_slot(line)].way[way];
     cands.push_back(entry.succ0);
     if (degree >= 2 && entry.succ1_valid && entry.succ1 != entry.succ0)
       cands.push_back(entry.succ1);
@@ -248,18 +262,24 @@ function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int d
   if (corr_history.size() >= distance) begin
     logic [LineW-1:0] previous = corr_history[distance-1];
     int slot = corr_slot(previous);
-    if (corr_table.exists(slot) && corr_table[slot].valid &&
-        corr_table[slot].tag == corr_tag(previous)) begin
-      entry = corr_table[slot];
+    way = corr_way(previous);
+    set = corr_table.exists(slot) ? corr_table[slot] : '{default: '0};
+    if (way >= 0) begin
+      entry = set.way[way];
       if (entry.succ0 != line) begin
         entry.succ1 = entry.succ0;
         entry.succ1_valid = 1;
         entry.succ0 = line;
       end
     end else begin
+      if (!set.way[0].valid) way = 0;
+      else if (!set.way[1].valid) way = 1;
+      else way = 1 - set.mru;
       entry = '{valid: 1, tag: corr_tag(previous), succ0: line, succ1_valid: 0, succ1: '0};
     end
-    corr_table[slot] = entry;
+    set.way[way] = entry;
+    set.mru = way;
+    corr_table[slot] = set;
   end
   corr_history.push_front(line);
   if (corr_history.size() > CorrHistoryDepth) void'(corr_history.pop_back());
@@ -329,7 +349,7 @@ endtask
 task automatic corr_static_row(input int distance, input int degree);
   reg_write(reg_eng_static(EngCorr), row(distance, degree, 1));
   eng_corr_distance = distance;
-  eng_corr_degree = degree;
+  eng_corr_degree   = degree;
 endtask
 
 // Compares the correlation requests from issue record first_issue on with the reference fed
@@ -342,8 +362,8 @@ task automatic corr_check(input string where, input int first_access, input int 
   eng_compare_lines(where, seen, expected);
   for (int i = first_issue; i < eng_issues.size(); i++)
     if (eng_issues[i].source == EngCorr && eng_issues[i].conf != CorrConf)
-      test_fail($sformatf("%s: correlation request with confidence %0d", where,
-                          eng_issues[i].conf));
+      test_fail($sformatf("%s: correlation request with confidence %0d", where, eng_issues[i].conf
+                ));
   $display("%s: %0d correlation requests as expected", where, seen.size());
 endtask
 
@@ -359,11 +379,18 @@ task automatic eng_check_level(input string where, input int engine, input int e
   wait_cycles(20);
   reg_read(RegLevels, value);
   if (eng_level_field(value, engine) != apf_model_level(engine))
-    test_fail($sformatf("%s: LEVELS 0x%04h, model level %0d", where, value[15:0],
-                        apf_model_level(engine)));
+    test_fail($sformatf(
+              "%s: LEVELS 0x%04h, model level %0d", where, value[15:0], apf_model_level(engine)));
   if (eng_level_field(value, engine) != expected)
-    test_fail($sformatf("%s: engine %0d at level %0d, expected %0d", where, engine,
-                        eng_level_field(value, engine), expected));
+    test_fail($sformatf(
+              "%s: engine %0d at level %0d, expected %0d",
+              where,
+              engine,
+              eng_level_field(
+                  value, engine
+              ),
+              expected
+              ));
 endtask
 
 // Pads the epoch with repeats of one line, which the recent-line filter keeps from the engines,
@@ -441,12 +468,20 @@ task automatic sweep_check_empty(input string where, input logic [LineW-1:0] are
   wait_idle();
   eng_lines_from(first_issue, EngSpatial, lines);
   if (lines.size() != 0)
-    test_fail($sformatf("%s: %0d spatial requests from a swept table:%s", where, lines.size(),
-                        eng_lines_text(lines)));
+    test_fail(
+        $sformatf(
+        "%s: %0d spatial requests from a swept table:%s", where, lines.size(), eng_lines_text(lines)
+        ));
   eng_lines_from(first_issue, EngCorr, lines);
   if (lines.size() != 0)
-    test_fail($sformatf("%s: %0d correlation requests from a swept table:%s", where,
-                        lines.size(), eng_lines_text(lines)));
+    test_fail($sformatf(
+              "%s: %0d correlation requests from a swept table:%s",
+              where,
+              lines.size(),
+              eng_lines_text(
+                  lines
+              )
+              ));
 endtask
 
 // Polls STATUS from now until the sweep ends. Bit 8 must be set up to the last cycle of the
@@ -468,8 +503,13 @@ task automatic sweep_poll(input string where, input longint last_edge);
            where, last_set, clear_edge, last_edge);
   if (last_set < 0) test_fail($sformatf("%s: STATUS bit 8 never read set", where));
   if (last_set > last_edge + 1 || clear_edge < last_edge)
-    test_fail($sformatf("%s: STATUS bit 8 read set at edge %0d and clear at %0d, the sweep ends at %0d",
-                        where, last_set, clear_edge, last_edge));
+    test_fail($sformatf(
+              "%s: STATUS bit 8 read set at edge %0d and clear at %0d, the sweep ends at %0d",
+              where,
+              last_set,
+              clear_edge,
+              last_edge
+              ));
 endtask
 
 // Accesses recorded from first on that leave the intake FIFO inside one of the sweep windows
@@ -482,9 +522,9 @@ function automatic longint sweep_expected_drops(input int first, input longint s
     bit in_window = 0;
     if (misses_only && eng_accesses[i].kind == AccHit) continue;
     foreach (starts[s])
-      if (eng_accesses[i].cycle + 4 >= starts[s] &&
+    if (eng_accesses[i].cycle + 4 >= starts[s] &&
           eng_accesses[i].cycle + 4 <= starts[s] + length - 1)
-        in_window = 1;
+      in_window = 1;
     if (in_window) count++;
   end
   return count;
@@ -493,8 +533,7 @@ endfunction
 // The counts are added to the counter values read before the traffic, because training at one
 // access every two cycles can fill the correlation engine's intake FIFO.
 task automatic sweep_check_drops(input string where, input int first, input longint starts[$],
-                                 input longint spatial_before = 0,
-                                 input longint corr_before = 0);
+                                 input longint spatial_before = 0, input longint corr_before = 0);
   logic [31:0] value;
   longint expected;
   expected = spatial_before + sweep_expected_drops(first, starts, SpatialSweepCycles, 0);
@@ -506,20 +545,19 @@ task automatic sweep_check_drops(input string where, input int first, input long
   reg_read(cnt_eng(EngCorr, CntIntakeDrop), value);
   $display("%s: correlation intake drops %0d, expected %0d", where, value, expected);
   if (value != expected || value == 0)
-    test_fail($sformatf("%s: correlation intake drops %0d, expected %0d", where, value,
-                        expected));
+    test_fail($sformatf("%s: correlation intake drops %0d, expected %0d", where, value, expected));
 endtask
 
 // PERFORMANCE RUNS
 // Second-pass figures of a trace that walks the same data twice, from the training port: a
 // prefetch hit is a first use or a late merge, and a late merge is one whose line is still in
 // a prefetch MSHR.
-longint            eng_pass_length;  // accesses of the first pass, 0 for none
-longint            eng_pass_seen;
-longint            eng_pass_primary;
-longint            eng_pass_hits;
-longint            eng_pass_late;
-apf_l2_mshr        eng_pass_mshr[logic [LineW-1:0]];
+longint     eng_pass_length;  // accesses of the first pass, 0 for none
+longint     eng_pass_seen;
+longint     eng_pass_primary;
+longint     eng_pass_hits;
+longint     eng_pass_late;
+apf_l2_mshr eng_pass_mshr                                              [logic [LineW-1:0]];
 
 always @(negedge clk) begin
   if (perf_monitor_on && rst_ni && l2 != null && eng_pass_length > 0) begin
@@ -533,8 +571,11 @@ always @(negedge clk) begin
         eng_pass_hits++;
         if (l2.mshrs.exists(line) && l2.mshrs[line].prefetch) eng_pass_late++;
       end
-      if (train[lane].kind == AccMiss && l2.mshrs.exists(line) &&
-          (!eng_pass_mshr.exists(line) || eng_pass_mshr[line] != l2.mshrs[line])) begin
+      if (train[lane].kind == AccMiss && l2.mshrs.exists(
+              line
+          ) && (!eng_pass_mshr.exists(
+              line
+          ) || eng_pass_mshr[line] != l2.mshrs[line])) begin
         eng_pass_primary++;
         eng_pass_mshr[line] = l2.mshrs[line];
       end
@@ -553,8 +594,15 @@ function automatic string eng_engine_text();
   string names[NumEngines] = '{"stride", "stream", "spatial", "correlation"};
   string text = "";
   for (int engine = 0; engine < NumEngines; engine++)
-    text = {text, $sformatf(" %s taken %0d used %0d", names[engine], l2.source_taken[engine],
-                            l2.source_first_uses[engine] + l2.source_late_merges[engine])};
+  text = {
+    text,
+    $sformatf(
+        " %s taken %0d used %0d",
+        names[engine],
+        l2.source_taken[engine],
+        l2.source_first_uses[engine] + l2.source_late_merges[engine]
+    )
+  };
   return text;
 endfunction
 
@@ -594,10 +642,11 @@ task automatic eng_perf_trace(input string name, input bit large_page, input bit
   result.pass_primary = eng_pass_primary;
   result.pass_hits = eng_pass_hits;
   result.pass_late = eng_pass_late;
-  $display("run %s %s CTRL 0x%03h: %0d cycles, %0d accesses, %0d primary misses, %0d first uses, %0d late merges, %0d issued; second pass %0d primary misses, %0d prefetch hits (%0d late)",
-           name, enabled ? "enabled" : "disabled", ctrl, result.run.cycles, result.run.accesses,
-           result.run.primary_misses, result.run.first_uses, result.run.late_merges,
-           result.run.issued, result.pass_primary, result.pass_hits, result.pass_late);
+  $display(
+      "run %s %s CTRL 0x%03h: %0d cycles, %0d accesses, %0d primary misses, %0d first uses, %0d late merges, %0d issued; second pass %0d primary misses, %0d prefetch hits (%0d late)",
+      name, enabled ? "enabled" : "disabled", ctrl, result.run.cycles, result.run.accesses,
+      result.run.primary_misses, result.run.first_uses, result.run.late_merges, result.run.issued,
+      result.pass_primary, result.pass_hits, result.pass_late);
   if (enabled) $display("run %s engines:%s", name, eng_engine_text());
   eng_pass_length = 0;
 endtask

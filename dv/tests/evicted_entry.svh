@@ -27,24 +27,19 @@ task automatic evicted_check_tokens(input string where);
   end
   reg_read(RegStatus, value);
   if (longint'(value[5:0]) != regs_outstanding)
-    test_fail($sformatf("%s: STATUS shows %0d in flight, %0d requests wait for their fill done",
-                        where, value[5:0], regs_outstanding));
+    test_fail($sformatf(
+              "%s: STATUS shows %0d in flight, %0d requests wait for their fill done",
+              where,
+              value[5:0],
+              regs_outstanding
+              ));
 endtask
 
-// A line offset that changes the tag and the L2 set but leaves the successor-table index the
-// same under both index hashes the specification has used, the rotated fold and the remainder
-// modulo x^12 + x^6 + x^4 + x + 1. Both are linear, so an offset with a zero index under each
-// aliases every line. Bits 11:0 are set so that the fold of the offset is zero, and the first
-// upper part whose remainder is also zero is taken.
-function automatic logic [LineW-1:0] evicted_alias_offset();
-  for (longint upper = 1; upper < (longint'(1) << 24); upper++) begin
-    logic [LineW-1:0] offset = LineW'(upper << 12);
-    offset[11:0] = {offset[17:12], offset[23:18]} ^ offset[35:24];
-    if (offset[23:12] != '0 && offset[10:0] != '0 && corr_fold_index(offset) == '0 &&
-        corr_remainder_index(offset) == '0)
-      return offset;
-  end
-  return '0;
+// Lines 2,047 apart share a successor set, and a step that is not a multiple of 2,048 lines
+// also changes the tag and the L2 set. The two aliases of a loop line take steps of their own,
+// so they fall in other L2 sets than any loop line or other alias.
+function automatic logic [LineW-1:0] evicted_alias(input logic [LineW-1:0] line, input int step);
+  return line + LineW'(step) * LineW'(CorrModulus);
 endfunction
 
 task automatic evicted_train(input int engine, input int step, input logic [PaW-1:0] base,
@@ -57,8 +52,9 @@ task automatic evicted_train(input int engine, input int step, input logic [PaW-
     EngSpatial: begin
       if (step == 0) regs_spatial_traffic(64'h8004_1000, base, 130, 1, 2);
       for (int region = 0; region < 3; region++)
-        direct_access(64'h8004_1000, base + 52'h10_0000 + PaW'(3 * step + region) * 52'h1000 +
-                      PaW'(RegsFootprint[0] * 64), 1);
+      direct_access(
+          64'h8004_1000,
+          base + 52'h10_0000 + PaW'(3 * step + region) * 52'h1000 + PaW'(RegsFootprint[0] * 64), 1);
     end
     // One pass records the successors without predicting any, so none of them enters the
     // recent-issue filter, and the set has evicted them all by its end. Single visits then
@@ -104,17 +100,17 @@ task automatic evicted_replace(input int engine, input logic [PaW-1:0] base,
       direct_access(64'h8004_2000, base + 52'h40_0000 + PaW'(k) * 52'h1000, 1);
       direct_gap(2);
     end
-    // A line with the same successor-table index and another tag, followed by a new line,
-    // overwrites the entry of each line of the loop. It sits in another L2 set, so the filled
-    // lines of the loop stay.
+    // Two lines of the same successor set with other tags, each followed by a new line, take
+    // both ways of the set, so the second replaces the entry of the loop line whichever way was
+    // written last. They sit in other L2 sets, so the filled lines of the loop stay.
     default:
-    foreach (corr_lines[i]) begin
-      logic [LineW-1:0] alias_line = corr_lines[i] ^ evicted_alias_offset();
-      direct_access(evicted_fresh_pc(), {alias_line, 6'h0}, 1);
-      direct_gap(3);
-      direct_access(evicted_fresh_pc(), base + 52'h60_0000 + PaW'(i) * 52'h1_0040, 1);
-      direct_gap(3);
-    end
+    foreach (corr_lines[i])
+      for (int k = 1; k <= 2; k++) begin
+        direct_access(evicted_fresh_pc(), {evicted_alias(corr_lines[i], 2 * i + k), 6'h0}, 1);
+        direct_gap(3);
+        direct_access(evicted_fresh_pc(), base + 52'h60_0000 + PaW'(2 * i + k) * 52'h1_0040, 1);
+        direct_gap(3);
+      end
   endcase
 endtask
 
@@ -125,8 +121,6 @@ task automatic evicted_engine(input int engine);
   longint earlier[4];
   longint slow_total;
 
-  if (engine == EngCorr && evicted_alias_offset() == '0)
-    test_fail("no line offset aliases the successor table under both index hashes");
   reg_write(RegCtrl, regs_ctrl(1 << engine, 0));
   if (engine == EngCorr) reg_write(reg_eng_static(engine), row(1, 2, 1));
   else reg_write(reg_eng_static(engine), row(8, 4, 1));
@@ -159,12 +153,29 @@ task automatic evicted_engine(input int engine);
   end
   if (slow_lines.size() == 0 || filled_lines.size() < 2) begin
     foreach (regs_issue_source[line])
-      if (regs_issue_source[line] == engine && !regs_demanded.exists(line))
-        $display("%s: line %h issued in cycle %0d, L2 slot %0d, MSHR %0d",
-                 regs_engine_name(engine), line, regs_issue_cycle[line], l2.lookup(line),
-                 l2.mshrs.exists(line));
-    test_fail($sformatf("%s: %0d slow and %0d filled unused lines, need 1 and 2",
-                        regs_engine_name(engine), slow_lines.size(), filled_lines.size()));
+    if (regs_issue_source[line] == engine && !regs_demanded.exists(line))
+      $display(
+          "%s: line %h issued in cycle %0d, L2 slot %0d, MSHR %0d",
+          regs_engine_name(
+              engine
+          ),
+          line,
+          regs_issue_cycle[line],
+          l2.lookup(
+              line
+          ),
+          l2.mshrs.exists(
+              line
+          )
+      );
+    test_fail($sformatf(
+              "%s: %0d slow and %0d filled unused lines, need 1 and 2",
+              regs_engine_name(
+                  engine
+              ),
+              slow_lines.size(),
+              filled_lines.size()
+              ));
   end
   direct_access(evicted_fresh_pc(), {slow_lines[0], 6'h0}, 1);
   direct_gap(3);
@@ -185,13 +196,15 @@ task automatic evicted_engine(input int engine);
   evicted_train(engine, 2, base, corr_lines);
   wait_idle();
 
-  $display("figure: evicted_entry %s: %0d slow, %0d filled unused, feedback fill done %0d late %0d first use %0d evicted unused %0d",
-           regs_engine_name(engine), slow_lines.size(), filled_lines.size(),
-           regs_feedback_by[0][engine] - earlier[0], regs_feedback_by[1][engine] - earlier[1],
-           regs_feedback_by[2][engine] - earlier[2], regs_feedback_by[3][engine] - earlier[3]);
+  $display(
+      "figure: evicted_entry %s: %0d slow, %0d filled unused, feedback fill done %0d late %0d first use %0d evicted unused %0d",
+      regs_engine_name(engine), slow_lines.size(), filled_lines.size(),
+      regs_feedback_by[0][engine] - earlier[0], regs_feedback_by[1][engine] - earlier[1],
+      regs_feedback_by[2][engine] - earlier[2], regs_feedback_by[3][engine] - earlier[3]);
   if (slow_total == 0)
-    test_fail($sformatf("%s: no request waited for its fill done after the late merge",
-                        regs_engine_name(engine)));
+    test_fail(
+        $sformatf(
+        "%s: no request waited for its fill done after the late merge", regs_engine_name(engine)));
   for (int kind = 0; kind < 4; kind++)
     if (regs_feedback_by[kind][engine] == earlier[kind])
       test_fail($sformatf("%s: no feedback of kind %0d", regs_engine_name(engine), kind));
@@ -201,7 +214,7 @@ task automatic test_evicted_entry();
   logic [31:0] value;
   regs_wait_sweep();
   l2.prefetch_mshrs = 64;
-  l2.demand_mshrs = 1 << 20;
+  l2.demand_mshrs   = 1 << 20;
   set_exact(1);
   for (int engine = 0; engine < NumEngines; engine++) evicted_engine(engine);
 
@@ -220,8 +233,8 @@ task automatic test_evicted_entry();
       test_fail($sformatf("%s late %0d, port %0d", regs_engine_name(engine), value, expected[1]));
     reg_read(cnt_eng(engine, CntUseless), value);
     if (value != expected[2])
-      test_fail($sformatf("%s useless %0d, port %0d", regs_engine_name(engine), value,
-                          expected[2]));
+      test_fail($sformatf("%s useless %0d, port %0d", regs_engine_name(engine), value, expected[2]
+                ));
     reg_read(cnt_eng(engine, CntIssued), value);
     if (value != expected[3])
       test_fail($sformatf("%s issued %0d, port %0d", regs_engine_name(engine), value, expected[3]));

@@ -6,13 +6,79 @@ endfunction
 
 function automatic string list_walk_text(input int nodes, input eng_perf_t enabled,
                                          input eng_perf_t baseline);
-  return $sformatf("%0d nodes: second pass coverage %0.3f (%0d prefetch hits, %0d of them late, over %0d baseline misses), timeliness %0.3f; whole run coverage %0.3f, accuracy %0.3f, timeliness %0.3f (%0d issued)",
-                   nodes, list_walk_coverage(enabled, baseline), enabled.pass_hits,
-                   enabled.pass_late, baseline.pass_primary,
-                   perf_ratio(enabled.pass_hits - enabled.pass_late, enabled.pass_hits),
-                   perf_coverage(enabled.run, baseline.run), perf_accuracy(enabled.run),
-                   perf_timely(enabled.run), enabled.run.issued);
+  return $sformatf(
+      "%0d nodes: second pass coverage %0.3f (%0d prefetch hits, %0d of them late, over %0d baseline misses), timeliness %0.3f; whole run coverage %0.3f, accuracy %0.3f, timeliness %0.3f (%0d issued)",
+      nodes,
+      list_walk_coverage(
+          enabled, baseline
+      ),
+      enabled.pass_hits,
+      enabled.pass_late,
+      baseline.pass_primary,
+      perf_ratio(
+          enabled.pass_hits - enabled.pass_late, enabled.pass_hits
+      ),
+      perf_coverage(
+          enabled.run, baseline.run
+      ),
+      perf_accuracy(
+          enabled.run
+      ),
+      perf_timely(
+          enabled.run
+      ),
+      enabled.run.issued
+  );
 endfunction
+
+// Successor sets that a list's nodes take
+function automatic int corr_sets_used(input logic [LineW-1:0] nodes[$]);
+  bit used[int];
+  foreach (nodes[i]) used[corr_slot(nodes[i])] = 1;
+  return used.size();
+endfunction
+
+// The list walked twice in one order, one access every fourth cycle, with the second-pass
+// figures taken by the monitor of the performance runs.
+task automatic corr_list_run(input string name, input logic [LineW-1:0] order[$], input bit enabled,
+                             output eng_perf_t result);
+  localparam logic [PcW-1:0] WalkPc = 64'h0000_0000_800D_0040;
+  perf_fresh(60);
+  eng_pass_length = order.size();
+  eng_pass_seen = 0;
+  eng_pass_primary = 0;
+  eng_pass_hits = 0;
+  eng_pass_late = 0;
+  eng_pass_mshr.delete();
+  if (!enabled) reg_write(RegCtrl, CtrlReset & ~32'h1);
+  eng_sweep_done();
+  set_exact(enabled);
+  for (int pass = 0; pass < 2; pass++)
+    foreach (order[i]) begin
+      direct_access(WalkPc, {order[i], 6'h0}, 1);
+      direct_gap(3);
+    end
+  wait_traffic_done();
+  wait_idle();
+  if (enabled) check_exact_clean();
+  set_exact(0);
+
+  result.run.accesses = perf_accesses;
+  result.run.primary_misses = perf_primary_misses;
+  result.run.misses = l2.demand_misses;
+  result.run.first_uses = l2.first_uses;
+  result.run.late_merges = l2.late_merges;
+  result.run.issued = l2.prefetches_accepted;
+  result.pass_primary = eng_pass_primary;
+  result.pass_hits = eng_pass_hits;
+  result.pass_late = eng_pass_late;
+  $display(
+      "run %s %s: %0d accesses, %0d primary misses, %0d issued; second pass %0d primary misses, %0d prefetch hits (%0d late)",
+      name, enabled ? "enabled" : "disabled", result.run.accesses, result.run.primary_misses,
+      result.run.issued, result.pass_primary, result.pass_hits, result.pass_late);
+  if (enabled) $display("run %s engines:%s", name, eng_engine_text());
+  eng_pass_length = 0;
+endtask
 
 task automatic test_perf_list_walk();
   localparam int SmallNodes = 2048;
@@ -31,17 +97,29 @@ task automatic test_perf_list_walk();
   eng_perf_trace($sformatf("list_walk_%0d", LargeNodes), 1, 1, LargeNodes, large_on);
   eng_perf_trace($sformatf("list_walk_%0d", LargeNodes), 1, 0, LargeNodes, large_off);
 
-  $display("figure: perf_list_walk %s | %s, bound 4096 / nodes %0.3f",
-           list_walk_text(SmallNodes, small_on, small_off),
-           list_walk_text(LargeNodes, large_on, large_off), bound);
+  $display("figure: perf_list_walk %s | %s, bound 4096 / nodes %0.3f", list_walk_text(
+           SmallNodes, small_on, small_off), list_walk_text(LargeNodes, large_on, large_off),
+           bound);
 
   if (small_off.pass_primary < SmallNodes * 9 / 10)
-    test_fail($sformatf("the baseline second pass missed %0d times for %0d nodes",
-                        small_off.pass_primary, SmallNodes));
+    test_fail($sformatf(
+              "the baseline second pass missed %0d times for %0d nodes",
+              small_off.pass_primary,
+              SmallNodes
+              ));
   if (large_off.pass_primary < LargeNodes * 9 / 10)
-    test_fail($sformatf("the baseline second pass missed %0d times for %0d nodes",
-                        large_off.pass_primary, LargeNodes));
+    test_fail($sformatf(
+              "the baseline second pass missed %0d times for %0d nodes",
+              large_off.pass_primary,
+              LargeNodes
+              ));
   if (list_walk_coverage(small_on, small_off) < SmallTarget)
-    test_fail($sformatf("second pass coverage %0.3f of the %0d-node list, below %0.2f",
-                        list_walk_coverage(small_on, small_off), SmallNodes, SmallTarget));
+    test_fail($sformatf(
+              "second pass coverage %0.3f of the %0d-node list, below %0.2f",
+              list_walk_coverage(
+                  small_on, small_off
+              ),
+              SmallNodes,
+              SmallTarget
+              ));
 endtask

@@ -1,7 +1,7 @@
-// STATUS bit 8 against the sweep windows: cycles 0 to 4,095 after reset, and f to f + 4,095
+// STATUS bit 8 against the sweep windows: cycles 0 to 2,047 after reset, and f to f + 2,047
 // after a flush that acts in cycle f, the cycle after the CMD write. Reads are spread over each
 // window and packed around its end.
-localparam int RegsSweepCycles = 4096;  // the longer, correlation sweep
+localparam int RegsSweepCycles = 2048;  // both sweeps
 
 task automatic regs_check_sweep_window(input string where, input longint first,
                                        input longint stop_after);
@@ -32,12 +32,12 @@ task automatic test_regs_status_sweep();
   accesses = regs_demand;
   reg_read(cnt_eng(EngSpatial, CntIntakeDrop), value);
   if (value != accesses)
-    test_fail($sformatf("spatial intake drops %0d for %0d accesses during the sweep", value,
-                        accesses));
+    test_fail($sformatf(
+              "spatial intake drops %0d for %0d accesses during the sweep", value, accesses));
   reg_read(cnt_eng(EngCorr, CntIntakeDrop), value);
   if (value != accesses)
-    test_fail($sformatf("correlation intake drops %0d for %0d misses during the sweep", value,
-                        accesses));
+    test_fail($sformatf(
+              "correlation intake drops %0d for %0d misses during the sweep", value, accesses));
   if (regs_issued_by[EngSpatial] + regs_issued_by[EngCorr] != 0)
     test_fail("requests issued from accesses dropped by the sweep");
 
@@ -47,6 +47,5 @@ task automatic test_regs_status_sweep();
   regs_check_sweep_window("after a flush", write_cycle + 1, 1500);
   reg_write(RegCmd, CmdFlush);
   write_cycle = cycle;
-  regs_check_sweep_window("after a flush during the sweep", write_cycle + 1,
-                          RegsSweepCycles + 40);
+  regs_check_sweep_window("after a flush during the sweep", write_cycle + 1, RegsSweepCycles + 40);
 endtask

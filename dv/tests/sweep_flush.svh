@@ -30,7 +30,7 @@ task automatic test_sweep_flush();
   reg_read(cnt_eng(EngSpatial, CntIntakeDrop), spatial_before);
   reg_read(cnt_eng(EngCorr, CntIntakeDrop), corr_before);
   first_access = eng_accesses.size();
-  first_issue = eng_issues.size();
+  first_issue  = eng_issues.size();
 
   // a flush in mid-traffic, and a second one while its sweep runs, which starts it again
   sweep_background(random_area, 4000);
@@ -45,7 +45,7 @@ task automatic test_sweep_flush();
   end
   sweep_flush_now(flush_edge);
   starts.push_back(flush_edge);
-  sweep_poll("second flush", flush_edge + CorrSweepCycles - 1);
+  sweep_poll("second flush", flush_edge + TableSweepCycles - 1);
   wait_traffic_done();
   wait_idle();
 

@@ -24,7 +24,7 @@ task automatic test_sweep_reset();
   first_access = eng_accesses.size();
   first_issue = eng_issues.size();
   reg_write(RegCtrl, sweep_ctrl());
-  sweep_poll("after reset", first_edge + CorrSweepCycles - 1);
+  sweep_poll("after reset", first_edge + TableSweepCycles - 1);
   wait_traffic_done();
   wait_idle();
 
