@@ -304,7 +304,9 @@ A spatial pattern is stored only when its generation is replaced, and it is repl
 a second generation of the same trigger has shared a line with it besides the trigger. The
 spatial tests therefore learn each footprint twice, and allocate 63 or more fresh regions after
 each generation, before they replay it. The correlation tests walk chains of lines 128 KiB
-apart, which share one L2 set and therefore miss on every pass.
+apart, which share one L2 set and therefore miss on every pass. Because 2,048 is 1 modulo
+2,047, such a chain takes consecutive successor sets. Lines of one set are built by adding
+2,047 to line bits 31:11 (another tag) or to bits 45:32 (the same tag).
 
 .. list-table::
    :header-rows: 1
@@ -332,7 +334,7 @@ apart, which share one L2 set and therefore miss on every pass.
        uses the static row and keeps it, level 0 passes one trigger in eight, and used lines
        bring the engine back to 1
    * - ``corr_predict_train``
-     - Two lines of one index with different tags and a third with the same index and tag,
+     - Two lines of one set with different tags and a third with the same set and tag,
        walked in a chain three times at distance 1 and degree 2
    * - ``corr_distance``
      - Chains of 72 lines at distance 1 and then 64, the history carried across the change
@@ -344,6 +346,10 @@ apart, which share one L2 set and therefore miss on every pass.
    * - ``corr_static_adaptive``
      - Static and adaptive epochs of 1,024 accesses, levels 2, 1, 1, 0 and 1 through probes
        whose successors are never used and a walk whose successors are
+   * - ``corr_column_walk``
+     - 2,048 rows 64 KiB apart walked four times at a static distance of 16. The rows take
+       2,047 successor sets, and every row must be proposed once in each later pass. The
+       later-pass coverage is printed without a target
 
 Table sweep tests
 -----------------
@@ -353,10 +359,10 @@ use every line of the replayed spatial region, so the pattern is still stored co
 the sweep starts. They then send misses to random lines, one every fourth cycle, while the sweep runs. These misses never
 repeat and never share a region, so after the sweep no spatial or correlation request may
 appear. ``STATUS`` is polled until bit 8 clears, which must happen within one cycle of the end
-of the correlation sweep. Because the intake FIFOs hold no backlog at this rate, an access
+of the longer sweep. Because the intake FIFOs hold no backlog at this rate, an access
 presented at edge ``E`` leaves at ``E + 4``. Each intake drop counter must grow by exactly the
-number of accesses that leave inside the sweep (2,048 cycles for the spatial engine, 4,096 for
-the correlation engine, which counts misses only). The growth is taken from a read before the
+number of accesses that leave inside the sweep (2,048 cycles for each engine, one pattern
+entry or one successor set a cycle, and misses only for the correlation engine). The growth is taken from a read before the
 traffic, because the training before it can fill the correlation engine's intake FIFO.
 
 .. list-table::
@@ -387,6 +393,11 @@ the second pass misses without prefetching. Its second-pass coverage must be at 
 4,096 / nodes that the successor table sets, without a target. The test also fails when a
 disabled second pass misses on fewer than nine nodes in ten, because the list would then not
 measure the prefetcher.
+
+``perf_list_random`` walks a 2,048-node list twice in the same way, with its nodes at random
+lines of a 64 MiB pool. The nodes lie on 64 random L2 sets, so the disabled second pass
+misses, and their line bits 19:11 are random, so they fill the successor sets as random keys
+do. Its second-pass coverage must be at least 0.50.
 
 ``perf_kernels`` runs ``hash_probe`` and ``gather`` and reports coverage, accuracy and
 timeliness without a target.
@@ -431,7 +442,7 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
        ``APF_MODEL_COUNTER_PRELOAD``, otherwise the test fails
    * - ``regs_status_sweep``
      - ``STATUS`` bit 8 read across the sweep after reset, after a flush and after a flush
-       inside that sweep (cycles 0 to 4,095 of each), with reads packed around each end.
+       inside that sweep (cycles 0 to 2,047 of each), with reads packed around each end.
        Accesses during the sweep after reset are all counted as intake drops of the spatial and
        correlation engines and issue nothing
    * - ``range_stride``, ``range_stream``, ``range_spatial``, ``range_corr``
@@ -458,7 +469,7 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
    * - ``evicted_entry``
      - Feedback for a line whose table entry was evicted. For each engine alone: slow last
        requests, then a replaced stride entry, reused stream trackers, ended spatial
-       generations or overwritten successor entries, then a late merge, a first use and an
+       generations or successor entries replaced by two lines of their set, then a late merge, a first use and an
        evicted unused line. ``STATUS`` must count every request still waiting for its fill
        done, the usage counters must match the port by source, and exact mode checks the
        later candidates
@@ -515,7 +526,8 @@ engine enabled, and so does the straddling list of the later review (N-8).
    * - ``rev_corr_straddle``
      - A 2,048-node list whose pools straddle 8 MiB (N-8), walked twice
        against the list-walk target, with the same list one pool lower
-       printed beside it.
+       printed beside it. The upper nodes of each pool sit where a linear
+       12-bit index aliases the lower ones.
 
 Writing a test
 --------------

@@ -1714,6 +1714,20 @@ static void test_corr_ways(void) {
   expect_value((uint64_t)outstanding(), 0, "corr ways: the replaced line predicts nothing");
 }
 
+// At distance 1, A, B and C with A and B in one set: B trains A and C trains
+// B, whose write must keep A
+static void test_corr_near_write(void) {
+  uint64_t a = CORR_BASE + 0x20, b = corr_conflict(a, 1), c = CORR_BASE + 0x700;
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  touch(PC_P, a, 1);
+  touch(PC_P, b, 1);
+  touch(PC_P, c, 1);
+  idle(10);
+  expect(corr_way(a) != NULL && corr_way(a)->succ0 == b, "corr near write: A keeps its successor");
+  expect(corr_way(b) != NULL && corr_way(b)->succ0 == c, "corr near write: B is written beside A");
+}
+
 // Lines 2,046 and 2,047 of a block fall in the last set and in set 0. Lines
 // 0 and 2,047 of one block are one line to the table.
 static void test_corr_wrap(void) {
@@ -2718,6 +2732,7 @@ int main(void) {
   if (FULL_SIZES) test_spatial_due_sampling();  // 64 fillers, whose writes alias in 64 pattern entries
   test_corr_index();
   test_corr_ways();
+  test_corr_near_write();
   test_corr_wrap();
   if (FULL_SIZES) test_corr_straddle();  // 2,048 nodes in 64 entries
   if (FULL_SIZES) test_corr_distance();  // distance 64, beyond the 8-line history

@@ -15,7 +15,7 @@ task automatic corr_column_run(input string name, input bit enabled, input int r
       EngCorr
   );
   int first_issue;
-  perf_fresh(60);
+  perf_fresh(30);
   reg_write(RegCtrl, enabled ? ctrl : ctrl & ~32'h1);
   corr_static_row(16, 1);
   eng_sweep_done();

@@ -90,7 +90,7 @@
 `include "rev_disable_midop.svh"
 `include "rev_buffer_rate.svh"
 `include "rev_corr_straddle.svh"
-`include "corr_list_random.svh"
+`include "perf_list_random.svh"
 `include "corr_column_walk.svh"
 
 task automatic run_test(input string name);
@@ -185,7 +185,7 @@ task automatic run_test(input string name);
     "rev_disable_midop": test_rev_disable_midop();
     "rev_buffer_rate": test_rev_buffer_rate();
     "rev_corr_straddle": test_rev_corr_straddle();
-    "corr_list_random": test_corr_list_random();
+    "perf_list_random": test_perf_list_random();
     "corr_column_walk": test_corr_column_walk();
     default: test_fail($sformatf("unknown test %s", name));
   endcase

@@ -30,7 +30,7 @@ task automatic corr_random_nodes(input logic [LineW-1:0] pool_first, input int c
   end
 endtask
 
-task automatic test_corr_list_random();
+task automatic test_perf_list_random();
   localparam int Nodes = 2048;
   localparam real Target = 0.50;
   logic [LineW-1:0] order[$];
@@ -44,7 +44,7 @@ task automatic test_corr_list_random();
   corr_list_run("random pool", order, 1, enabled);
   coverage = list_walk_coverage(enabled, baseline);
   $display(
-      "figure: corr_list_random %0d nodes in 64 MiB on %0d successor sets: second pass coverage %0.3f (%0d prefetch hits, %0d of them late, over %0d baseline misses), target %0.2f",
+      "figure: perf_list_random %0d nodes in 64 MiB on %0d successor sets: second pass coverage %0.3f (%0d prefetch hits, %0d of them late, over %0d baseline misses), target %0.2f",
       Nodes, corr_sets_used(order), coverage, enabled.pass_hits, enabled.pass_late,
       baseline.pass_primary, Target);
 
