@@ -86,6 +86,7 @@ task automatic test_perf_list_walk();
   localparam real SmallTarget = 0.50;
   eng_perf_t small_on, small_off, large_on, large_off;
   real bound = 4096.0 / real'(LargeNodes);
+  logic [LineW-1:0] small_nodes[$];
 
   watchdog_cycles = 60_000_000;
   eng_record = 0;
@@ -93,13 +94,14 @@ task automatic test_perf_list_walk();
   // Nodes 128 KiB apart on 2 MiB pages fill 64 sets of the L2 with 32 lines each, so the
   // second pass misses in every set without prefetching.
   eng_perf_trace("list_walk_2048", 1, 1, SmallNodes, small_on);
+  foreach (perf_line_seen[line]) small_nodes.push_back(line);
   eng_perf_trace("list_walk_2048", 1, 0, SmallNodes, small_off);
   eng_perf_trace($sformatf("list_walk_%0d", LargeNodes), 1, 1, LargeNodes, large_on);
   eng_perf_trace($sformatf("list_walk_%0d", LargeNodes), 1, 0, LargeNodes, large_off);
 
-  $display("figure: perf_list_walk %s | %s, bound 4096 / nodes %0.3f", list_walk_text(
-           SmallNodes, small_on, small_off), list_walk_text(LargeNodes, large_on, large_off),
-           bound);
+  $display("figure: perf_list_walk %s, on %0d successor sets | %s, bound 4096 / nodes %0.3f",
+           list_walk_text(SmallNodes, small_on, small_off), corr_sets_used(small_nodes),
+           list_walk_text(LargeNodes, large_on, large_off), bound);
 
   if (small_off.pass_primary < SmallNodes * 9 / 10)
     test_fail($sformatf(
