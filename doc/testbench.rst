@@ -389,9 +389,9 @@ during the second pass: prefetch hits (first uses and late merges, told apart by
 line is still in a prefetch MSHR) over the primary misses of the disabled run. The 2,048-node
 list places its nodes 128 KiB apart on 2 MiB pages, so 32 nodes share each of 64 L2 sets and
 the second pass misses without prefetching. Its second-pass coverage must be at least 0.50, and
-the figure gives the number of successor sets its nodes take. The
-40,000-node list is larger than the L2 (32,768 lines) and is reported beside it with the bound
-4,096 / nodes that the successor table sets, without a target. The test also fails when a
+the figure gives the number of successor sets its nodes take. The 40,000-node list is larger
+than the L2 (32,768 lines) and is reported beside it with the bound 4,096 / nodes that the
+successor table sets, without a target. The test also fails when a
 disabled second pass misses on fewer than nine nodes in ten, because the list would then not
 measure the prefetcher.
 
