@@ -1627,6 +1627,11 @@ static void test_corr_index(void) {
   expect_value((uint64_t)corr_distinct(lines, 2047), 89, "corr index: a pitch of 23 lines reaches 89 sets");
   for (int k = 0; k < 2047; k++) lines[k] = 0x500000 + 89 * (uint64_t)k;
   expect_value((uint64_t)corr_distinct(lines, 2047), 23, "corr index: a pitch of 89 lines reaches 23 sets");
+
+  // Line 2,048 a + b is a + b sets on, so a grid of 32 rows 128 KiB apart and
+  // 64 lines a row, the layout of the set-conflicting list walk, takes 95 sets
+  for (int k = 0; k < 2048; k++) lines[k] = 0x2004000 + 2048 * (uint64_t)(k % 32) + (uint64_t)(k / 32);
+  expect_value((uint64_t)corr_distinct(lines, 2048), 95, "corr index: a 32 x 64 grid at 128 KiB takes 95 sets");
   int unused = 1;
   for (int i = 0; i < 100000; i++)
     if (corr_set(corr_random(&state) & LINE_MASK) == 2047) unused = 0;
