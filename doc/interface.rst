@@ -460,29 +460,36 @@ recorded successors when a miss repeats, as a pointer-chasing loop does. It
 takes misses and prefetch hits. Its successor table holds 4,096 entries as
 2,048 sets of two ways in a one-port SRAM, one row a set, so a read or a write
 moves a whole set. The set of a line ``L`` (the 46-bit line address) and its
-tag are::
+tag come from a multiplicative hash of the line's low 32 bits::
 
-    index(L) = L mod 2047                    (0 to 2046)
-    tag(L)   = L[31:11]
+    y        = (L[31:0] * 0x3BFBA091) mod 2^32
+    index(L) = y[31:21]
+    tag(L)   = y[20:0]
 
-Set 2047 is never used, so 4,094 of the 4,096 entries hold lines. Because
-2^11 is 1 modulo 2047, ``index`` is the end-around-carry sum of the line's
-11-bit chunks with a sum of 2047 taken as 0, which the hardware adds without a
-divider. The index is not linear over GF(2), and it maps lines at any pitch
-``p`` onto ``2047 / gcd(p, 2047)`` sets before it repeats. Every run of up to 2,047 lines
-that are contiguous or a power of two apart therefore gets distinct sets,
-wherever the run lies, and a run that straddles any boundary is treated like
-any other. The pitches that share sets are the multiples of 23 lines (1,472
-bytes, 89 sets) and of 89 lines (5,696 bytes, 23 sets), because 2047 = 23 x 89,
-and a pitch of 2,047 lines (64 bytes under 128 KiB) puts every line in one
-set. A list whose nodes lie at random lines fills the sets as random keys do.
-For 2,048 such nodes about 10% find their set full when they are inserted,
-and because the ways of a set are replaced in training order, every node of a
-set that three or more nodes share misses on every pass of a repeated walk.
-That is about 26% of the nodes, so such a list gets about 74% of its second
-pass covered. Two lines
-with the same index and tag are treated as one line. They differ in line bits
-45:32, or they are the lines 0 and 2,047 of one 2,048-line block.
+The multiplier is odd, so ``y`` takes every value once as ``L[31:0]`` does,
+every set is used, and two lines have equal index and tag only when their
+bits 31:0 are equal. Lines a multiple of 2^32 lines (256 GiB) apart are
+therefore treated as one line. The multiplier has eight canonical signed
+digits, so the product is a sum of eight shifted copies of ``L[31:0]``, some
+of them subtracted, which the hardware adds in the exit stage.
+
+The carries of the product mix the line bits, so the index is not linear over
+GF(2), and a run that straddles a power-of-two boundary is treated like any
+other run. We checked the multiplier on these address sets:
+
+* A run of up to 2,048 lines at a pitch of 2^k lines, k from 0 to 11, from
+  any of 30 random starts for each ``k``, never puts three lines in one set,
+  so a walk over such a run keeps every line.
+* Two-level grids of 2,048 lines (``a`` lines ``2^i`` apart at each of
+  ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
+  and ``j`` from 0 to 20) were walked twice in random order. The median grid
+  keeps 99.9% of its lines on the second pass, nine in ten keep 84% or more,
+  and the worst (64 lines 2^14 apart at heads 2^7 apart) keeps 27%.
+* Lines at random addresses fill the sets as random keys do. About 10% of
+  2,048 such lines find their set full when they are inserted, and because the
+  ways of a set are replaced in training order, every line of a set that three
+  or more lines share misses on every pass of a repeated walk. That is about
+  26% of the lines, so such a list gets about 74% of its second pass covered.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
 ``succ1`` with its own valid bit (the previous different successor). A set
@@ -893,14 +900,14 @@ table widens its tag to keep the dropped index bits:
 * Pattern history table: ``index = {h[0], t}``, the low 6 bits of the full
   index, with ``tag = h[10:6]``.
 * Successor table: 32 sets of two ways, ``set = index(L) mod 32`` (bits 4:0
-  of ``index(L)``), with ``tag(L) = L[31:11]``.
+  of ``index(L)``, that is ``y[25:21]``), with the full-size ``tag(L)``.
 * Pollution filter: bits 7:0 of the 12-bit line hash.
 
 The pattern history and successor tables keep their full-size tags, so the
 index bits that a reduced build drops are in neither index nor tag. Lines
 whose full indices differ only in those bits share an entry and hit on each
-other's tag (lines of one 2,048-line block whose full indices differ by a
-multiple of 32, about 64 lines of each block for each set, share a successor set, and PCs
+other's tag (lines whose ``y`` differs only in bits 31:26 share a successor
+entry, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
 yields a wrong candidate and nothing else.
 

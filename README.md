@@ -1,5 +1,7 @@
 # Aylmer-PF
 
+Version 1.0.
+
 Aylmer-PF is an L2 data prefetch engine for a server-class RISC-V core. It sits
 beside the L2 tag pipeline on the L2 clock, takes two demand observations a
 cycle, trains four engines on them and sends at most one prefetch a cycle into
@@ -37,8 +39,9 @@ The registers sit behind an APB4 slave. Every engine is enabled at reset.
   2,048 x 39 pattern history table in one SRAM macro with a searched 4-entry
   write buffer, and replay only of patterns that two generations confirmed.
 - Correlation engine: 4,096 successor entries (two successors each) in SRAM,
-  indexed by the line's remainder modulo a primitive polynomial of degree 12,
-  and a 64-entry history for training at distance 1 to 64.
+  as 2,048 sets of two ways indexed by the line modulo 2047, so a list keeps
+  its entries wherever its nodes lie, and a 64-entry history for training at
+  distance 1 to 64.
 - Both SRAM tables are cleared by a hardware sweep after reset and after flush.
 - Issue queue: confidence pick, page or region clip, 64-entry recent-issue
   filter, 16-entry pending queue with merge, replacement and age limit, 48
@@ -48,9 +51,12 @@ The registers sit behind an APB4 slave. Every engine is enabled at reset.
 - Feedback controller: per-engine issued, useful, late and useless counts per
   epoch from port events, a 4,096-bit pollution filter, fixed-point level rules
   without a divider, mesh ceilings, level-0 sampling. An engine that issues
-  fewer than the minimum samples carries its counts into the next epoch until
-  it can be judged. The last judgement's counts are readable beside the levels
-  they produced.
+  fewer than the minimum samples carries its counts into the next epoch and
+  falls back to level 1 until it can be judged. An engine is held after a fall
+  until its next judgement, and a climb from level 0 that fails doubles the
+  wait before the next one. No level proposes more candidates than the level
+  above it. The last judgement's counts are readable beside the levels they
+  produced.
 - Every mode at run time: engine enables, static or adaptive level, distance 1
   to 64, degree 1 to 8, 4 KiB or 2 MiB regions, cap 1 to 48, epoch 1,024 to
   65,536, every threshold. 32-bit saturating counters and a C register header
