@@ -39,9 +39,9 @@ The registers sit behind an APB4 slave. Every engine is enabled at reset.
   2,048 x 39 pattern history table in one SRAM macro with a searched 4-entry
   write buffer, and replay only of patterns that two generations confirmed.
 - Correlation engine: 4,096 successor entries (two successors each) in SRAM,
-  as 2,048 sets of two ways indexed by the line modulo 2047, so a list keeps
-  its entries wherever its nodes lie, and a 64-entry history for training at
-  distance 1 to 64.
+  as 2,048 sets of two ways indexed by a multiplicative hash of the line, so a
+  list keeps its entries wherever its nodes lie, and a 64-entry history for
+  training at distance 1 to 64.
 - Both SRAM tables are cleared by a hardware sweep after reset and after flush.
 - Issue queue: confidence pick, page or region clip, 64-entry recent-issue
   filter, 16-entry pending queue with merge, replacement and age limit, 48
