@@ -190,7 +190,7 @@
 #define APF_FBCTL_MIN_SAMPLES_MAX 1023u
 #define APF_FBCTL_LEVEL0_SHIFT_SHIFT 12u
 #define APF_FBCTL_LEVEL0_SHIFT_MASK 0x7u
-#define APF_FBCTL_LEVEL0_SHIFT_RESET 3u
+#define APF_FBCTL_LEVEL0_SHIFT_RESET 4u
 #define APF_FBCTL_LEVEL0_SHIFT_MIN 0u
 #define APF_FBCTL_LEVEL0_SHIFT_MAX 7u
 #define APF_FBCTL_POLL_CLEAR_SHIFT 16u
@@ -245,6 +245,9 @@
 #define APF_ROW_LEVEL_DISTANCE_RESET(l) (4u << (l))
 #define APF_ROW_LEVEL_DEGREE_RESET(l) \
   ((l) == 0u ? 1u : (l) == 1u ? 2u : (l) == 2u ? 4u : (l) == 3u ? 6u : 8u)
+/* The correlation engine's LEVEL1 row resets to degree 1 */
+#define APF_ROW_LEVEL_DEGREE_RESET_ENG(e, l) \
+  ((e) == APF_ENG_CORR && (l) == 1u ? 1u : APF_ROW_LEVEL_DEGREE_RESET(l))
 
 /* REGISTER RESET VALUES */
 #define APF_HWCFG_RESET APF_ENGINES_BUILT
@@ -256,7 +259,7 @@
 #define APF_AGE_RESET 0x01000020u
 #define APF_EPOCH_RESET 0x00001000u
 #define APF_FBTHR_RESET 0x402080C0u
-#define APF_FBCTL_RESET 0x04003020u
+#define APF_FBCTL_RESET 0x04004020u
 #define APF_MESHCEIL_RESET 0x00001244u
 #define APF_STRIDE_RESET 0x00000001u
 #define APF_STREAM_RESET 0x00000208u
@@ -272,6 +275,10 @@
    : (l) == 2u ? APF_ROW_LEVEL2_RESET                                          \
    : (l) == 3u ? APF_ROW_LEVEL3_RESET                                          \
                : APF_ROW_LEVEL4_RESET)
+#define APF_ROW_CORR_LEVEL1_RESET 0x00010108u
+#define APF_ROW_LEVEL_RESET_ENG(e, l)                                          \
+  ((e) == APF_ENG_CORR && (l) == 1u ? APF_ROW_CORR_LEVEL1_RESET                \
+                                    : APF_ROW_LEVEL_RESET(l))
 
 /* DEFINED BITS OF THE WRITABLE REGISTERS */
 #define APF_CTRL_BITS 0x00000FF3u
