@@ -76,7 +76,7 @@ static void settings_reset(void) {
   m.stream_cfg = APF_STREAM_RESET;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     m.row_static[e] = APF_ROW_STATIC_RESET;
-    for (unsigned l = 0; l < APF_NUM_LEVELS; l++) m.row_level[e][l] = APF_ROW_LEVEL_RESET(l);
+    for (unsigned l = 0; l < APF_NUM_LEVELS; l++) m.row_level[e][l] = APF_ROW_LEVEL_RESET_ENG(e, l);
   }
 
   m.age_limit_peak = setting_age_limit();
@@ -116,6 +116,7 @@ void apf_model_reset(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     m.level[e] = ENGINE_PRESENT(e) ? (int)APF_LEVEL_RESET : 0;
     m.level_active[e] = m.level[e];
+    m.level_previous[e] = m.level[e];
   }
   m.last_event = cycle;
   tables_reset();
@@ -669,16 +670,41 @@ static int level_judge(int engine) {
   int ceiling = (int)field(m.meshceil, APF_MESHCEIL_LOAD_SHIFT((unsigned)m.mesh_max), APF_MESHCEIL_LOAD_MASK);
 
   int level = m.level[engine];
+  int fell = level < m.level_previous[engine];
+  int waited = level > 0 || m.level0_run[engine] >= (1u << (m.backoff[engine] + 1));
+
   if (level > ceiling) return level - 1;
   if (inaccurate || (sampled && polluting && !accurate)) return level > 0 ? level - 1 : 0;
-  if (accurate && (is_late || level == 0) && level < ceiling) return level + 1;
+  if (accurate && (is_late || level == 0) && level < ceiling && !fell && waited) return level + 1;
+  if (!sampled && level > 1) return level - 1;
   return level;
+}
+
+// Z before the judgement, F after it, for adaptive engines only
+static void level_update(int engine) {
+  int level = m.level[engine];
+  if (level == 0) {
+    if (m.level0_run[engine] < LEVEL0_RUN_MAX) m.level0_run[engine]++;
+  } else {
+    m.level0_run[engine] = 0;
+  }
+
+  int next = level_judge(engine);
+  if (m.level_previous[engine] == 0 && level == 1) {
+    if (next != 0) m.backoff[engine] = 0;
+    else if (m.backoff[engine] < BACKOFF_MAX) m.backoff[engine]++;
+  }
+  m.level_previous[engine] = level;
+  m.level[engine] = next;
 }
 
 // An engine below the minimum samples keeps its counts into the next epoch
 static void epoch_end(void) {
-  for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
-    if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
+    if (!ENGINE_PRESENT(e)) continue;
+    if (engine_adaptive((int)e)) level_update((int)e);
+    else m.level_previous[e] = m.level[e];
+  }
   counter_add(&m.epochs);
 
   uint32_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);

@@ -84,6 +84,8 @@ _Static_assert(INTAKE_DEPTH <= 8 && RECENT_ISSUES <= 64 && INFLIGHT_ENTRIES <= 4
 #define EPOCH_COUNT_MAX 0xFFFFFFu
 #define TICK_CYCLES 16
 #define GENERATION_ACCESS 16
+#define LEVEL0_RUN_MAX 64  // Z saturates here
+#define BACKOFF_MAX 5      // F
 #define MAX_BURST 8
 #define LINE_BUCKETS 65536
 #define FREED_RING 16
@@ -407,6 +409,9 @@ typedef struct {
   int mesh_max;
   int level[APF_NUM_ENGINES];
   int level_active[APF_NUM_ENGINES];
+  int level_previous[APF_NUM_ENGINES];   // level before the last epoch end
+  uint32_t level0_run[APF_NUM_ENGINES];  // Z
+  uint32_t backoff[APF_NUM_ENGINES];     // F
   uint32_t epoch_engine[APF_NUM_ENGINES][EP_SLOTS];  // last completed epoch
   uint32_t epoch_misses;
   uint32_t epoch_pollution;

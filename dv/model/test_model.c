@@ -126,7 +126,7 @@ static int stream_conf(int j) { return j <= 6 ? 1 : j <= 10 ? 2 : 3; }
 static void test_reset_values(void) {
   static const uint32_t table[][2] = {
       {0x000, 0x41504601}, {0x004, HWCFG_EXPECTED}, {0x008, CTRL_EXPECTED}, {0x00C, 0x0}, {0x014, LEVELS_EXPECTED},
-      {0x018, 0x4130},     {0x01C, 0x01000020}, {0x020, 0x1000},     {0x024, 0x402080C0}, {0x028, 0x04003020},
+      {0x018, 0x4130},     {0x01C, 0x01000020}, {0x020, 0x1000},     {0x024, 0x402080C0}, {0x028, 0x04004020},
       {0x02C, 0x1244},     {0x030, 0x1},        {0x100, 0x10410},    {0x104, 0x10104},    {0x108, 0x10208},
       {0x10C, 0x10410},    {0x110, 0x10620},    {0x114, 0x10840},    {0x200, 0},          {0x204, 0},
       {0x208, 0},          {0x20C, 0},          {0x210, 0},          {0x300, 0},          {0x304, 0},
@@ -141,7 +141,7 @@ static void test_reset_values(void) {
 
   // Blocks of the stream, spatial and correlation engines
   for (uint32_t e = 1; e < 4; e++) {
-    const uint32_t rows[] = {0x10410, 0x10104, 0x10208, 0x10410, 0x10620, 0x10840};
+    const uint32_t rows[] = {0x10410, 0x10104, e == 3 ? 0x10108u : 0x10208u, 0x10410, 0x10620, 0x10840};
     for (uint32_t r = 0; r < 6; r++) {
       char name[64];
       snprintf(name, sizeof name, "engine %u row %u reset value", e, r);
@@ -609,7 +609,7 @@ static void test_levels(void) {
   expect_value((uint64_t)apf_model_level(0), 1, "inaccurate steps down");
   expect_value((uint64_t)read_status(0x014, &data), 2, "LEVELS unchecked next to a boundary");
   idle(9);
-  expect_read(0x014, 0x2221, "LEVELS after a boundary");
+  expect_read(0x014, 0x1111, "LEVELS after a boundary, unsampled engines decay");
   idle(2);
 
   run_epoch(40, 40, 0, 0, 0);
@@ -677,8 +677,7 @@ static void test_level0_sampling(void) {
     end_cycle();
   }
   int before = apf_model_outstanding_candidates();
-  static const int expected[] = {1, 1, 1, 1, 1, 1, 1, 1, 2};
-  for (uint64_t t = 0; t < 9; t++) {
+  for (uint64_t t = 0; t < 17; t++) {
     uint64_t pc = 0xC000 + 0x400 * t;
     uint64_t page = 0x9000000 + 0x1000 * t;
     access_at(pc, page, 0);
@@ -686,8 +685,162 @@ static void test_level0_sampling(void) {
     access_at(pc, page + 0x100, 0);
     char name[64];
     snprintf(name, sizeof name, "level-0 sampling after trigger %d", (int)t + 1);
-    expect_value((uint64_t)(apf_model_outstanding_candidates() - before), (uint64_t)expected[t], name);
+    expect_value((uint64_t)(apf_model_outstanding_candidates() - before), t == 16 ? 2 : 1, name);
   }
+}
+
+// LEVEL RULES
+#define CTRL_STRIDE_STATIC_ONLY 0xEF3u
+
+static int stride_level(void) { return apf_model_level(0); }
+
+// Accurate epochs at level 0 until the stride engine climbs, counted with the climb
+static int epochs_to_climb(void) {
+  int epochs = 0;
+  do {
+    run_epoch(40, 40, 0, 0, 0);
+    epochs++;
+  } while (stride_level() == 0 && epochs < 100);
+  return epochs;
+}
+
+static void start_levels(void) {
+  start(0);
+  filler_index = 0;
+  write_cycle(0x020, 1024);
+}
+
+static void test_level_decay(void) {
+  uint32_t data;
+  start_levels();
+  run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "decay: unsampled 2 falls to 1");
+  for (int i = 0; i < 3; i++) run_epoch(10, 10, 10, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "decay: stops at 1");
+  idle(9);
+  expect_value((uint64_t)read_status(0x014, &data), 0, "decay: LEVELS read");
+  expect_value(data, 0x1111, "decay: every engine stops at 1");
+
+  // Two epochs late and accurate climb to 3, then one unsampled epoch decays
+  run_epoch(40, 0, 40, 0, 0);
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 3, "decay: accurate and late climbs to 3");
+  run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "decay: 3 falls to 2");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "decay: a decay is a fall, no climb at the next end");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 3, "decay: climbs one end later");
+
+  // Level 0 is left alone by the decay
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 0, "decay: inaccurate falls to 0");
+  run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 0, "decay: not below 1, so 0 stays");
+}
+
+static void test_level_hold(void) {
+  start_levels();
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "hold: inaccurate falls to 1");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "hold: accurate and late after a fall stays");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "hold: climbs at the end after");
+
+  // A fall to the mesh ceiling is a fall as well
+  mesh_level = 3;
+  run_epoch(40, 0, 40, 0, 0);
+  mesh_level = 0;
+  expect_value((uint64_t)stride_level(), 1, "hold: mesh ceiling 1 brings 2 down");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "hold: no climb after a ceiling fall");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "hold: climbs after the ceiling fall");
+
+  // A static epoch end sets previous to the level, which ends the hold
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "hold: falls to 1 before a static end");
+  write_cycle(0x008, CTRL_STRIDE_STATIC_ONLY);
+  run_epoch(40, 0, 0, 0, 0);
+  write_cycle(0x008, MODEL_CTRL_RESET);
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "hold: a static end in between lets it climb");
+}
+
+// Waits of 2, 4, 8, 16, 32 and 64 epoch ends, each climb undone at the next end
+static void test_level_backoff(void) {
+  static const int waits[] = {2, 4, 8, 16, 32, 64, 64};
+  start_levels();
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 0, "backoff: inaccurate falls to 0");
+  for (unsigned i = 0; i < sizeof waits / sizeof waits[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "backoff: climb %u waits", i + 1);
+    expect_value((uint64_t)epochs_to_climb(), (uint64_t)waits[i], name);
+    run_epoch(40, 0, 0, 0, 0);
+    expect_value((uint64_t)stride_level(), 0, "backoff: climb undone");
+    snprintf(name, sizeof name, "backoff: F after undo %u", i + 1);
+    expect_value(m.backoff[0], i < 5 ? i + 1 : 5, name);
+  }
+
+  // Z saturates at 64, which still meets the longest wait
+  for (int i = 0; i < 70; i++) run_epoch(40, 0, 0, 0, 0);
+  expect_value(m.level0_run[0], 64, "backoff: Z saturates at 64");
+  expect_value((uint64_t)epochs_to_climb(), 1, "backoff: climb after 70 ends at 0");
+
+  // A climb that holds clears F, and the wait is 2 again
+  run_epoch(40, 25, 0, 10, 0);
+  expect_value((uint64_t)stride_level(), 1, "backoff: climb holds");
+  expect_value(m.backoff[0], 0, "backoff: F cleared by a climb that holds");
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)epochs_to_climb(), 2, "backoff: wait of 2 after a held climb");
+  expect_value(m.level0_run[0], 2, "backoff: Z at the climb");
+  run_epoch(40, 25, 0, 10, 0);
+  expect_value(m.level0_run[0], 0, "backoff: Z cleared at level 1");
+
+  // A flush and a counter clear keep Z and F, reset clears them
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)epochs_to_climb(), 2, "backoff: held climb, wait 2");
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  write_cycle(0x00C, 0x3);
+  expect_value(m.backoff[0], 1, "backoff: flush and clear keep F");
+  expect_value(m.level0_run[0], 1, "backoff: flush and clear keep Z");
+  start_levels();
+  expect_value(m.backoff[0] + m.level0_run[0], 0, "backoff: reset clears Z and F");
+}
+
+// A static engine keeps Z and F and is not decayed
+static void test_level_static(void) {
+  start_levels();
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)epochs_to_climb(), 2, "static: first climb");
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 40, 0, 0, 0);
+  run_epoch(40, 40, 0, 0, 0);
+  expect_value(m.backoff[0], 1, "static: F before the static spell");
+  expect_value(m.level0_run[0], 2, "static: Z before the static spell");
+  write_cycle(0x008, CTRL_STRIDE_STATIC_ONLY);
+  for (int i = 0; i < 3; i++) run_epoch(40, 40, 0, 0, 0);
+  run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 0, "static: level kept");
+  expect_value(m.backoff[0], 1, "static: F kept");
+  expect_value(m.level0_run[0], 2, "static: Z kept");
+  write_cycle(0x008, MODEL_CTRL_RESET);
+  expect_value((uint64_t)epochs_to_climb(), 2, "static: the wait of 4 goes on from Z = 2");
+
+  // No decay while static, from the reset level
+  start_levels();
+  write_cycle(0x008, CTRL_STRIDE_STATIC_ONLY);
+  for (int i = 0; i < 3; i++) run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "static: no decay");
+  expect_value(m.level0_run[0] + m.backoff[0], 0, "static: Z and F untouched");
+  expect_value((uint64_t)apf_model_level(1), 1, "static: adaptive stream engine decays");
 }
 
 // STREAM ENGINE
@@ -1107,7 +1260,7 @@ static void test_stream_sampling(void) {
     end_cycle();
   }
   int before = outstanding();
-  for (uint64_t t = 0; t < 9; t++) {
+  for (uint64_t t = 0; t < 17; t++) {
     uint64_t pc = 0xC000 + 0x400 * t;
     uint64_t page = 0x9000000 + 0x1000 * t;
     access_at(pc, page, 0);
@@ -1117,7 +1270,7 @@ static void test_stream_sampling(void) {
     idle(4);
     char name[64];
     snprintf(name, sizeof name, "sampling: both engines after trigger pair %d", (int)t + 1);
-    expect_value((uint64_t)(outstanding() - before), t == 8 ? 4 : 2, name);
+    expect_value((uint64_t)(outstanding() - before), t == 16 ? 4 : 2, name);
   }
 }
 
@@ -2178,10 +2331,10 @@ static void test_sample_window(void) {
     uint32_t levels;
     const char *name;
   } epochs[] = {
-      {20, 2, {20, 2, 2, 3}, 0x2222, "window: 20 issued are not judged"},
-      {20, 0, {40, 2, 2, 3}, 0x2221, "window: carried counts are judged"},
-      {10, 0, {10, 0, 0, 0}, 0x2221, "window: counts restart after a sampled judgement"},
-      {10, 4, {20, 4, 4, 0}, 0x2221, "window: counts carry again"},
+      {20, 2, {20, 2, 2, 3}, 0x1111, "window: 20 issued are not judged"},
+      {20, 0, {40, 2, 2, 3}, 0x1110, "window: carried counts are judged"},
+      {10, 0, {10, 0, 0, 0}, 0x1110, "window: counts restart after a sampled judgement"},
+      {10, 4, {20, 4, 4, 0}, 0x1110, "window: counts carry again"},
   };
   start(0);
   filler_index = 0;
@@ -2206,7 +2359,10 @@ static void test_sample_window(void) {
   run_epoch(12, 0, 0, 0, 0);
   idle(16);
   expect_read(0x400, 32, "window: flush and counter clear keep the carry");
-  expect_read(0x014, 0x2220, "window: carried 32 issued step down");
+  expect_read(0x014, 0x1110, "window: carried 32 issued judged at level 0");
+  run_epoch(0, 0, 0, 0, 0);
+  idle(16);
+  expect_read(0x400, 0, "window: carried 32 issued restart");
   start(0);
   filler_index = 0;
   write_cycle(0x020, 1024);
@@ -2349,7 +2505,7 @@ static void test_restart(void) {
   filler_index = 0;
   write_cycle(0x020, 1024);
   run_epoch(20, 0, 0, 0, 0);
-  expect_epoch(20, 0, 0x2222, "restart: 20 issued carried");
+  expect_epoch(20, 0, 0x1111, "restart: 20 issued carried");
   write_cycle(0x008, CTRL_STRIDE_OFF);
   apf_model_issue(0x3800000, 0, 0, 1);
   apf_model_feedback(2, 0x77, 0, 0, 0);
@@ -2359,16 +2515,16 @@ static void test_restart(void) {
   apf_model_feedback(2, 0x77, 0, 0, 0);
   end_cycle();
   run_epoch(20, 0, 0, 0, 0);
-  expect_epoch(21, 1, 0x2222, "restart: turn-on drops the carry");
+  expect_epoch(21, 1, 0x1111, "restart: turn-on drops the carry");
 
   // Global enable cleared and set again turns every engine on
   run_epoch(30, 0, 0, 0, 0);
-  expect_epoch(51, 1, 0x2221, "restart: carried 51 issued judged");
+  expect_epoch(51, 1, 0x1110, "restart: carried 51 issued judged");
   run_epoch(20, 0, 0, 0, 0);
   write_cycle(0x008, MODEL_CTRL_RESET & ~1u);
   write_cycle(0x008, MODEL_CTRL_RESET);
   run_epoch(20, 0, 0, 0, 0);
-  expect_epoch(20, 0, 0x2221, "restart: global turn-on drops the carry");
+  expect_epoch(20, 0, 0x1110, "restart: global turn-on drops the carry");
 
   // Turning off, an unchanged value and a refused write restart nothing
   start(0);
@@ -2383,7 +2539,7 @@ static void test_restart(void) {
   end_cycle();
   write_cycle(0x008, CTRL_STRIDE_OFF);
   run_epoch(12, 0, 0, 0, 0);
-  expect_epoch(32, 0, 0x2221, "restart: disabled engine keeps the carry, refused write ignored");
+  expect_epoch(32, 0, 0x1110, "restart: disabled engine keeps the carry, refused write ignored");
 
   // A mode change, either way, restarts the counts
   start(0);
@@ -2392,13 +2548,13 @@ static void test_restart(void) {
   run_epoch(20, 0, 0, 0, 0);
   write_cycle(0x008, CTRL_STRIDE_STATIC);
   run_epoch(20, 0, 0, 0, 0);
-  expect_epoch(20, 0, 0x2222, "restart: adaptive to static");
+  expect_epoch(20, 0, 0x1111, "restart: adaptive to static");
   write_cycle(0x008, MODEL_CTRL_RESET);
   run_epoch(20, 0, 0, 0, 0);
-  expect_epoch(20, 0, 0x2222, "restart: static to adaptive");
+  expect_epoch(20, 0, 0x1111, "restart: static to adaptive");
   write_cycle(0x008, MODEL_CTRL_RESET);
   run_epoch(12, 0, 0, 0, 0);
-  expect_epoch(32, 0, 0x2221, "restart: unchanged mode keeps the carry");
+  expect_epoch(32, 0, 0x1110, "restart: unchanged mode keeps the carry");
 
   // A write in the boundary cycle: the ending epoch judges that cycle's events
   // alone, in the new mode. Counted from the start, 41 issued and 41 late
@@ -2410,21 +2566,21 @@ static void test_restart(void) {
   write_cycle(0x008, CTRL_STRIDE_STATIC);
   run_epoch_write_at_boundary(MODEL_CTRL_RESET, 40, 40);
   expect_value((uint64_t)apf_model_level(0), 3, "restart: boundary to adaptive judges 1 issued, 1 late");
-  expect_epoch(1, 1, 0x2223, "restart: boundary to adaptive");
+  expect_epoch(1, 1, 0x1113, "restart: boundary to adaptive");
 
   start(0);
   filler_index = 0;
   write_cycle(0x020, 1024);
   write_cycle(0x028, FBCTL_ONE_SAMPLE);
   run_epoch_write_at_boundary(CTRL_STRIDE_STATIC, 40, 0);
-  expect_epoch(1, 1, 0x2222, "restart: boundary to static is not moved");
+  expect_epoch(1, 1, 0x1112, "restart: boundary to static is not moved");
 
   start(0);
   filler_index = 0;
   write_cycle(0x020, 1024);
   write_cycle(0x028, FBCTL_ONE_SAMPLE);
   run_epoch_write_at_boundary(CTRL_STRIDE_OFF, 40, 0);
-  expect_epoch(41, 1, 0x2221, "restart: boundary turn-off keeps the counts");
+  expect_epoch(41, 1, 0x1111, "restart: boundary turn-off keeps the counts");
 }
 
 // LLC SAMPLING PER ENGINE
@@ -2516,6 +2672,10 @@ int main(void) {
   test_levels();
   test_generation();
   test_level0_sampling();
+  test_level_decay();
+  test_level_hold();
+  test_level_backoff();
+  test_level_static();
   {
     if (FULL_SIZES) test_stream_ascending();  // bursts longer than 8 in-flight entries
     test_stream_descending();
