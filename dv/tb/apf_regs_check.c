@@ -51,6 +51,18 @@ extern "C" {
   ENTRY(APF_CNT_INTAKE_DROP(e)), ENTRY(APF_REG_ENG_STATIC(e)), ENTRY(APF_REG_ENG_LEVEL(e, 4)), \
       EPOCH_ENGINE(e)
 
+#ifdef APF_ROW_LEVEL_RESET_ENG
+#define LEVEL1_ROWS                                                                         \
+  ENTRY(APF_ROW_LEVEL_RESET_ENG(0, 1)), ENTRY(APF_ROW_LEVEL_RESET_ENG(1, 1)),             \
+      ENTRY(APF_ROW_LEVEL_RESET_ENG(2, 1)), ENTRY(APF_ROW_LEVEL_RESET_ENG(3, 1))
+#else
+#define LEVEL1_ROWS                                                                         \
+  {HEADER_MISSING, "APF_ROW_LEVEL_RESET_ENG missing"},                                     \
+      {HEADER_MISSING, "APF_ROW_LEVEL_RESET_ENG missing"},                                 \
+      {HEADER_MISSING, "APF_ROW_LEVEL_RESET_ENG missing"},                                 \
+      {HEADER_MISSING, "APF_ROW_LEVEL_RESET_ENG missing"}
+#endif
+
 typedef struct {
   uint32_t value;
   const char *name;
@@ -79,7 +91,7 @@ static const header_entry_t header_values[] = {
     ENTRY(APF_PUT(APF_STREAM_WINDOW, 64) | APF_PUT(APF_STREAM_CONFIRMATIONS, 3)),
     ENTRY(APF_LEVELS_RESET), ENTRY(APF_NUM_GLOBAL_COUNTERS), PATTERN_WRITE_DROP,
     ENTRY(APF_STATUS_SWEEP_BUSY_MASK << APF_STATUS_SWEEP_BUSY_SHIFT), EPOCH_GLOBAL, EPOCH_MASKS,
-    ENGINE_BLOCK(0), ENGINE_BLOCK(1), ENGINE_BLOCK(2), ENGINE_BLOCK(3),
+    ENGINE_BLOCK(0), ENGINE_BLOCK(1), ENGINE_BLOCK(2), ENGINE_BLOCK(3), LEVEL1_ROWS,
     {0xFFFFFFFFu, "end of list"}};
 
 static int header_entries(void) { return (int)(sizeof header_values / sizeof header_values[0]); }

@@ -35,7 +35,7 @@ package apf_tb_pkg;
   localparam int unsigned AgeReset = 'h01000020;
   localparam int unsigned EpochReset = 'h00001000;
   localparam int unsigned FbthrReset = 'h402080C0;
-  localparam int unsigned FbctlReset = 'h04003020;
+  localparam int unsigned FbctlReset = 'h04004020;
   localparam int unsigned MeshceilReset = 'h00001244;
   localparam int unsigned StrideReset = 'h00000001;
   localparam int unsigned StreamReset = 'h00000208;
@@ -122,6 +122,12 @@ package apf_tb_pkg;
     return row(4 << level, degree[level], 1);
   endfunction
 
+  // The correlation engine's LEVEL1 row resets to one successor
+  function automatic int unsigned row_reset_engine(int unsigned engine, int unsigned level);
+    if (engine == 3 && level == 1) return row(8, 1, 1);
+    return row_reset(level);
+  endfunction
+
   function automatic int unsigned row(int unsigned distance, int unsigned degree,
                                       int unsigned l2_fill);
     return (distance & 'h7F) | ((degree & 'hF) << 8) | ((l2_fill & 1) << 16);
@@ -142,27 +148,91 @@ package apf_tb_pkg;
 
   function automatic string regs_mirror_check();
     int unsigned mirror[$];
-    mirror = '{RegId, RegHwcfg, RegCtrl, RegCmd, RegStatus, RegLevels, RegIssue, RegAge,
-               RegEpoch, RegFbthr, RegFbctl, RegMeshceil, RegStride, IdValue,
-               EnginesBuiltMask, CtrlReset, IssueReset, AgeReset, EpochReset, FbthrReset,
-               FbctlReset, MeshceilReset, StrideReset, RowStaticReset,
-               cnt_eng(0, CntIssued), cnt_eng(0, CntQueueReplace), CntDemand, CntSpurious,
-               CntTimeout, CntQueueAgeOut, CntEpoch, reg_eng_static(1), reg_eng_level(0, 4),
-               row_reset(0), row_reset(3), row(64, 8, 1), issue_value(48, 1, 4),
-               age_value(32, 256), CmdFlush, CmdClearCounters, CmdClearTimeout,
-               StatusInflightMask, 1 << StatusTimeoutBit, cnt_eng(0, CntBurstAgeOut),
-               cnt_eng(0, CntQueueFullDrop), cnt_eng(0, CntBurstDrop), RegStream, StreamReset,
-               stream_value(64, 3), LevelsReset, NumGlobalCounters, CntPatternWriteDrop,
-               1 << StatusSweepBit, RegEpMiss, RegEpPoll, RegEpMesh, EpCountMask, EpMeshMask};
+    mirror = '{
+        RegId,
+        RegHwcfg,
+        RegCtrl,
+        RegCmd,
+        RegStatus,
+        RegLevels,
+        RegIssue,
+        RegAge,
+        RegEpoch,
+        RegFbthr,
+        RegFbctl,
+        RegMeshceil,
+        RegStride,
+        IdValue,
+        EnginesBuiltMask,
+        CtrlReset,
+        IssueReset,
+        AgeReset,
+        EpochReset,
+        FbthrReset,
+        FbctlReset,
+        MeshceilReset,
+        StrideReset,
+        RowStaticReset,
+        cnt_eng(0, CntIssued),
+        cnt_eng(0, CntQueueReplace),
+        CntDemand,
+        CntSpurious,
+        CntTimeout,
+        CntQueueAgeOut,
+        CntEpoch,
+        reg_eng_static(1),
+        reg_eng_level(0, 4),
+        row_reset(0),
+        row_reset(3),
+        row(64, 8, 1),
+        issue_value(48, 1, 4),
+        age_value(32, 256),
+        CmdFlush,
+        CmdClearCounters,
+        CmdClearTimeout,
+        StatusInflightMask,
+        1 << StatusTimeoutBit,
+        cnt_eng(0, CntBurstAgeOut),
+        cnt_eng(0, CntQueueFullDrop),
+        cnt_eng(0, CntBurstDrop),
+        RegStream,
+        StreamReset,
+        stream_value(64, 3),
+        LevelsReset,
+        NumGlobalCounters,
+        CntPatternWriteDrop,
+        1 << StatusSweepBit,
+        RegEpMiss,
+        RegEpPoll,
+        RegEpMesh,
+        EpCountMask,
+        EpMeshMask
+    };
     for (int engine = 0; engine < 4; engine++)
-      mirror = {mirror, cnt_eng(engine, CntIntakeDrop), reg_eng_static(engine),
-                reg_eng_level(engine, 4), reg_epoch(engine, EpIssued),
-                reg_epoch(engine, EpUseful), reg_epoch(engine, EpLate),
-                reg_epoch(engine, EpUseless)};
+    mirror = {
+      mirror,
+      cnt_eng(engine, CntIntakeDrop),
+      reg_eng_static(engine),
+      reg_eng_level(engine, 4),
+      reg_epoch(engine, EpIssued),
+      reg_epoch(engine, EpUseful),
+      reg_epoch(engine, EpLate),
+      reg_epoch(engine, EpUseless)
+    };
+    for (int engine = 0; engine < 4; engine++) mirror = {mirror, row_reset_engine(engine, 1)};
     foreach (mirror[i]) begin
       if (mirror[i] != apf_tb_header_value(i))
-        return $sformatf("register mirror entry %0d (%s) is 0x%0h, header has 0x%0h", i,
-                         apf_tb_header_name(i), mirror[i], apf_tb_header_value(i));
+        return $sformatf(
+            "register mirror entry %0d (%s) is 0x%0h, header has 0x%0h",
+            i,
+            apf_tb_header_name(
+                i
+            ),
+            mirror[i],
+            apf_tb_header_value(
+                i
+            )
+        );
     end
     if (apf_tb_header_value(mirror.size()) != 32'hFFFF_FFFF)
       return "register mirror and header check list differ in length";
@@ -198,11 +268,21 @@ package apf_tb_pkg;
     for (index = 0; apf_tb_model_size_field(index) != ""; index++) begin
       string field = apf_tb_model_size_field(index);
       if (!size.exists(field))
-        return $sformatf("model size entry %0d names %s, which the configuration lacks", index,
-                         field);
+        return $sformatf(
+            "model size entry %0d names %s, which the configuration lacks", index, field
+        );
       if (apf_tb_model_size(index) != size[field])
-        return $sformatf("model size %s (%s) is %0d, the design is built with %0d", field,
-                         apf_tb_model_size_macro(index), apf_tb_model_size(index), size[field]);
+        return $sformatf(
+            "model size %s (%s) is %0d, the design is built with %0d",
+            field,
+            apf_tb_model_size_macro(
+                index
+            ),
+            apf_tb_model_size(
+                index
+            ),
+            size[field]
+        );
     end
     if (index == 0) return "the model reports no table sizes";
     return "";

@@ -1,11 +1,16 @@
-task automatic expect_write(input int unsigned addr, input int unsigned data,
-                            input bit expect_err, input logic [3:0] strb = 4'hF,
-                            input logic [2:0] prot = 3'b000);
+task automatic expect_write(input int unsigned addr, input int unsigned data, input bit expect_err,
+                            input logic [3:0] strb = 4'hF, input logic [2:0] prot = 3'b000);
   logic err;
   apb_write(addr, data, err, strb, prot);
   if (err !== expect_err)
-    test_fail($sformatf("write 0x%08h strb %b to 0x%03h: PSLVERR %b, expected %0d", data, strb,
-                        addr, err, expect_err));
+    test_fail($sformatf(
+              "write 0x%08h strb %b to 0x%03h: PSLVERR %b, expected %0d",
+              data,
+              strb,
+              addr,
+              err,
+              expect_err
+              ));
 endtask
 
 task automatic expect_read(input int unsigned addr, input int unsigned expect_data,
@@ -14,8 +19,14 @@ task automatic expect_read(input int unsigned addr, input int unsigned expect_da
   logic err;
   apb_read(addr, data, err, 4'(rng.next()), prot);
   if (err !== expect_err || data !== expect_data)
-    test_fail($sformatf("read of 0x%03h: 0x%08h PSLVERR %b, expected 0x%08h PSLVERR %0d", addr,
-                        data, err, expect_data, expect_err));
+    test_fail($sformatf(
+              "read of 0x%03h: 0x%08h PSLVERR %b, expected 0x%08h PSLVERR %0d",
+              addr,
+              data,
+              err,
+              expect_data,
+              expect_err
+              ));
 endtask
 
 // A rejected write leaves the register at its old value.
@@ -27,12 +38,48 @@ task automatic expect_range(input int unsigned addr, input int unsigned good,
 endtask
 
 task automatic test_apb_errors();
-  int unsigned unmapped[$] = '{'h038, 'h0FC, 'h118, 'h11C, 'h138, 'h13C, 'h158, 'h17C, 'h180,
-                               'h1FC, 'h224, 'h23C, 'h264, 'h27C, 'h320, 'h3FC, 'h44C, 'h47C,
-                               'h480, 'h4FC, 'h500, 'h7FC, 'h800, 'hFFC};
-  int unsigned read_only[$] = '{RegId, RegHwcfg, RegStatus, RegLevels, cnt_eng(0, CntIssued),
-                                cnt_eng(0, CntQueueReplace), CntDemand, CntEpoch, CntPatternDrop,
-                                EpEngineBase, EpEngineBase + 'hC, EpMiss, EpPoll, EpMesh};
+  int unsigned unmapped[$] = '{
+      'h038,
+      'h0FC,
+      'h118,
+      'h11C,
+      'h138,
+      'h13C,
+      'h158,
+      'h17C,
+      'h180,
+      'h1FC,
+      'h224,
+      'h23C,
+      'h264,
+      'h27C,
+      'h320,
+      'h3FC,
+      'h44C,
+      'h47C,
+      'h480,
+      'h4FC,
+      'h500,
+      'h7FC,
+      'h800,
+      'hFFC
+  };
+  int unsigned read_only[$] = '{
+      RegId,
+      RegHwcfg,
+      RegStatus,
+      RegLevels,
+      cnt_eng(0, CntIssued),
+      cnt_eng(0, CntQueueReplace),
+      CntDemand,
+      CntEpoch,
+      CntPatternDrop,
+      EpEngineBase,
+      EpEngineBase + 'hC,
+      EpMiss,
+      EpPoll,
+      EpMesh
+  };
   int unsigned row_value;
 
   // the stream block is mapped only with the stream engine
@@ -64,9 +111,9 @@ task automatic test_apb_errors();
     if (!engine_built(engine)) continue;
     expect_read(reg_eng_static(engine), RowStaticReset, 0);
     for (int level = 0; level < 5; level++)
-      expect_read(reg_eng_level(engine, level), row_reset(level), 0);
+    expect_read(reg_eng_level(engine, level), row_reset_engine(engine, level), 0);
     for (int index = 0; index < NumEngCounters; index++)
-      expect_read(cnt_eng(engine, 4 * index), 0, 0);
+    expect_read(cnt_eng(engine, 4 * index), 0, 0);
   end
   for (int index = 0; index < NumGlobalCounters; index++) expect_read(CntDemand + 4 * index, 0, 0);
   for (int engine = 0; engine < NumEngines; engine++) begin

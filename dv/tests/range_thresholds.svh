@@ -18,14 +18,14 @@ task automatic range_threshold_phase(input range_setting_t setting, inout int ep
   if (setting.row_l2_fill >= 0)
     for (int engine = 0; engine < NumEngines; engine++)
       for (int level = 0; level < NumLevels; level++)
-        reg_write(reg_eng_level(engine, level),
-                  row_reset(level) & ~32'h1_0000 | (32'(setting.row_l2_fill) << 16));
+        reg_write(reg_eng_level(engine, level), row_reset_engine(engine, level
+                  ) & ~32'h1_0000 | (32'(setting.row_l2_fill) << 16));
   foreach (regs_issued_by[engine]) begin
     llc_before += regs_issued_llc[engine];
     issued_before += regs_issued_by[engine];
   end
   if (setting.addr == RegIssue && setting.value[14:12] == 0) begin
-    regs_fill_rule_on = 1;
+    regs_fill_rule_on   = 1;
     regs_fill_threshold = int'(setting.value[9:8]);
   end
   if (setting.addr == RegIssue) cap_check = int'(setting.value[5:0]);
@@ -47,13 +47,15 @@ task automatic range_threshold_phase(input range_setting_t setting, inout int ep
     issued_before -= regs_issued_by[engine];
   end
   $display("figure: range_thresholds %s: %0d issued, %0d LLC only, levels %0d %0d %0d %0d",
-           setting.label, -issued_before, -llc_before, levels[0], levels[1], levels[2],
-           levels[3]);
+           setting.label, -issued_before, -llc_before, levels[0], levels[1], levels[2], levels[3]);
   if (issued_before == 0) test_fail($sformatf("%s: nothing issued", setting.label));
   if (setting.addr == RegIssue && setting.value[9:8] == 0 && setting.value[14:12] == 0 &&
       llc_before != 0)
-    test_fail($sformatf("%s: %0d LLC-only requests with L2 fill in every row and threshold 0",
-                        setting.label, -llc_before));
+    test_fail($sformatf(
+              "%s: %0d LLC-only requests with L2 fill in every row and threshold 0",
+              setting.label,
+              -llc_before
+              ));
   if (setting.addr == RegAge && setting.value[27:16] == 1) begin
     reg_read(RegStatus, value);
     if (!value[StatusTimeoutBit]) test_fail("timeout of one tick: the timeout status bit is clear");
@@ -85,16 +87,25 @@ task automatic test_range_thresholds();
       '{"cap 48", RegIssue, issue_value(48, 1, 4), -1},
       '{"age limit 1, timeout 1", RegAge, age_value(1, 1), -1},
       '{"age limit 4095, timeout 4095", RegAge, age_value(4095, 4095), -1},
-      '{"minimum samples 1, level-0 shift 0, clear interval 1", RegFbctl,
-        1 | (0 << 12) | (1 << 16), -1},
-      '{"minimum samples 1023, level-0 shift 7, clear interval 65535", RegFbctl,
-        1023 | (7 << 12) | (65535 << 16), -1},
+      '{
+          "minimum samples 1, level-0 shift 0, clear interval 1",
+          RegFbctl,
+          1 | (0 << 12) | (1 << 16),
+          -1
+      },
+      '{
+          "minimum samples 1023, level-0 shift 7, clear interval 65535",
+          RegFbctl,
+          1023 | (7 << 12) | (65535 << 16),
+          -1
+      },
       '{"mesh ceilings 0", RegMeshceil, 32'h0000, -1},
       '{"mesh ceilings 4", RegMeshceil, 32'h4444, -1},
       '{"confidence threshold 3", RegStride, 3, -1},
       '{"confidence threshold 1", RegStride, 1, -1},
       '{"window 1, confirmations 1", RegStream, stream_value(1, 1), -1},
-      '{"window 64, confirmations 3", RegStream, stream_value(64, 3), -1}};
+      '{"window 64, confirmations 3", RegStream, stream_value(64, 3), -1}
+  };
   int epoch = 0;
 
   l2.prefetch_mshrs = 64;

@@ -1,19 +1,19 @@
 // PORT MONITOR
 // Sampled at the falling edge, so every event belongs to the cycle that ends at cycle + 1.
-longint           regs_issued_by[NumEngines];
-longint           regs_issued_llc[NumEngines];
-longint           regs_feedback_by[4][NumEngines];  // kind, source
-longint           regs_demand;  // valid lanes since the last reset
-longint           regs_outstanding;  // requests taken whose fill done has not arrived
-int               regs_tokens[logic [LineW-1:0]];
+longint regs_issued_by[NumEngines];
+longint regs_issued_llc[NumEngines];
+longint regs_feedback_by[4][NumEngines];  // kind, source
+longint regs_demand;  // valid lanes since the last reset
+longint regs_outstanding;  // requests taken whose fill done has not arrived
+int regs_tokens[logic [LineW-1:0]];
 logic [LineW-1:0] regs_cycle_lines[longint][$];  // lines presented in each cycle, when logged
-longint           regs_issue_cycle[logic [LineW-1:0]];  // first handshake of each line
-engine_e          regs_issue_source[logic [LineW-1:0]];  // source of the last handshake
-bit               regs_demanded[logic [LineW-1:0]];
-bit               regs_log_cycles;
-bit               regs_fill_rule_on;  // check the fill level of every request
-int               regs_fill_threshold;
-bit               regs_after_reset;
+longint regs_issue_cycle[logic [LineW-1:0]];  // first handshake of each line
+engine_e regs_issue_source[logic [LineW-1:0]];  // source of the last handshake
+bit regs_demanded[logic [LineW-1:0]];
+bit regs_log_cycles;
+bit regs_fill_rule_on;  // check the fill level of every request
+int regs_fill_threshold;
+bit regs_after_reset;
 
 always @(negedge clk) begin
   if (!rst_ni) begin
@@ -37,8 +37,12 @@ always @(negedge clk) begin
       if (regs_tokens.exists(issue.line)) regs_tokens[issue.line]++;
       else regs_tokens[issue.line] = 1;
       if (regs_fill_rule_on && issue.conf < regs_fill_threshold && issue.fill != FillLlc)
-        test_fail($sformatf("line %h with confidence %0d fills the L2, threshold %0d", issue.line,
-                            issue.conf, regs_fill_threshold));
+        test_fail($sformatf(
+                  "line %h with confidence %0d fills the L2, threshold %0d",
+                  issue.line,
+                  issue.conf,
+                  regs_fill_threshold
+                  ));
     end
     if (feedback.valid) begin
       regs_feedback_by[feedback.kind][feedback.source]++;
@@ -53,7 +57,7 @@ end
 
 task automatic regs_monitor_clear();
   foreach (regs_issued_by[engine]) begin
-    regs_issued_by[engine] = 0;
+    regs_issued_by[engine]  = 0;
     regs_issued_llc[engine] = 0;
     for (int kind = 0; kind < 4; kind++) regs_feedback_by[kind][engine] = 0;
   end
@@ -82,7 +86,7 @@ task automatic regs_rows_reset();
   for (int engine = 0; engine < NumEngines; engine++) begin
     reg_write(reg_eng_static(engine), RowStaticReset);
     for (int level = 0; level < NumLevels; level++)
-      reg_write(reg_eng_level(engine, level), row_reset(level));
+    reg_write(reg_eng_level(engine, level), row_reset_engine(engine, level));
   end
 endtask
 
@@ -139,12 +143,11 @@ task automatic regs_corr_lines(input int count, input int set, output logic [Lin
     lines.push_back(LineW'((longint'(rng.range(1, 1 << 20)) << 11) | set));
 endtask
 
-task automatic regs_corr_traffic(input logic [LineW-1:0] lines[$], input int passes,
-                                 input int gap, input bit large_page = 1);
+task automatic regs_corr_traffic(input logic [LineW-1:0] lines[$], input int passes, input int gap,
+                                 input bit large_page = 1);
   for (int pass = 0; pass < passes; pass++) begin
     foreach (lines[i]) begin
-      direct_access(64'h8200_0000 + 64'(4 * (i % 13)), {lines[i], 6'(8 * (pass % 8))},
-                    large_page);
+      direct_access(64'h8200_0000 + 64'(4 * (i % 13)), {lines[i], 6'(8 * (pass % 8))}, large_page);
       if (gap > 1) direct_gap(gap - 1);
     end
   end
@@ -152,8 +155,7 @@ endtask
 
 // A mixed load for every engine at once: a stride sweep, a stream over new lines, spatial
 // footprints and a miss loop for the correlation engine, interleaved in blocks.
-task automatic regs_mixed_traffic(input int blocks, input logic [PaW-1:0] base,
-                                  input int gap = 3);
+task automatic regs_mixed_traffic(input int blocks, input logic [PaW-1:0] base, input int gap = 3);
   logic [LineW-1:0] lines[$];
   regs_corr_lines(40, 'h155, lines);
   for (int block = 0; block < blocks; block++) begin
@@ -175,14 +177,23 @@ task automatic regs_epoch_snapshot(input string where, output int levels[NumEngi
   for (int engine = 0; engine < NumEngines; engine++) begin
     levels[engine] = int'(value[4*engine+:3]);
     if (levels[engine] != apf_model_level(engine))
-      test_fail($sformatf("%s: LEVELS 0x%04h, model level %0d for engine %0d", where,
-                          value[15:0], apf_model_level(engine), engine));
+      test_fail($sformatf(
+                "%s: LEVELS 0x%04h, model level %0d for engine %0d",
+                where,
+                value[15:0],
+                apf_model_level(
+                    engine
+                ),
+                engine
+                ));
   end
   for (int engine = 0; engine < NumEngines; engine++)
     for (int index = 0; index < NumEpEngRegs; index++) begin
       reg_read(reg_epoch(engine, 4 * index), value);
-      if (value & ~EpCountMask) test_fail($sformatf("%s: epoch register 0x%03h reads 0x%08h",
-                                                    where, reg_epoch(engine, 4 * index), value));
+      if (value & ~EpCountMask)
+        test_fail(
+            $sformatf(
+            "%s: epoch register 0x%03h reads 0x%08h", where, reg_epoch(engine, 4 * index), value));
     end
   reg_read(RegEpMiss, value);
   reg_read(RegEpPoll, value);
@@ -212,7 +223,16 @@ endfunction
 function automatic string regs_issue_text();
   string text = "";
   for (int engine = 0; engine < NumEngines; engine++)
-    text = {text, $sformatf(" %s %0d (%0d LLC)", regs_engine_name(engine), regs_issued_by[engine],
-                            regs_issued_llc[engine])};
+  text = {
+    text,
+    $sformatf(
+        " %s %0d (%0d LLC)",
+        regs_engine_name(
+            engine
+        ),
+        regs_issued_by[engine],
+        regs_issued_llc[engine]
+    )
+  };
   return text;
 endfunction

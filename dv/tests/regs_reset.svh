@@ -19,11 +19,11 @@ task automatic regs_expect_reset_values(input string where);
   for (int engine = 0; engine < NumEngines; engine++) begin
     reset_value[reg_eng_static(engine)] = RowStaticReset;
     for (int level = 0; level < NumLevels; level++)
-      reset_value[reg_eng_level(engine, level)] = row_reset(level);
-    for (int index = 0; index < NumEngCounters; index++) reset_value[cnt_eng(engine, 4 * index)] = 0;
-    for (int index = 0; index < NumEpEngRegs; index++) reset_value[reg_epoch(engine, 4 * index)] = 0;
+    reset_value[reg_eng_level(engine, level)] = row_reset_engine(engine, level);
+    for (int index = 0; index < NumEngCounters; index++) reset_value[cnt_eng(engine, 4*index)] = 0;
+    for (int index = 0; index < NumEpEngRegs; index++) reset_value[reg_epoch(engine, 4*index)] = 0;
   end
-  for (int index = 0; index < NumGlobalCounters; index++) reset_value[CntDemand + 4 * index] = 0;
+  for (int index = 0; index < NumGlobalCounters; index++) reset_value[CntDemand+4*index] = 0;
   reset_value[RegEpMiss] = 0;
   reset_value[RegEpPoll] = 0;
   reset_value[RegEpMesh] = 0;
@@ -31,8 +31,9 @@ task automatic regs_expect_reset_values(input string where);
   foreach (reset_value[addr]) begin
     reg_read(addr, value);
     if (value !== reset_value[addr])
-      test_fail($sformatf("%s: 0x%03h reads 0x%08h, reset value 0x%08h", where, addr, value,
-                          reset_value[addr]));
+      test_fail($sformatf(
+                "%s: 0x%03h reads 0x%08h, reset value 0x%08h", where, addr, value, reset_value[addr]
+                ));
   end
 
   // the sweep is still running, nothing is in flight
