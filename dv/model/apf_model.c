@@ -116,7 +116,6 @@ void apf_model_reset(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     m.level[e] = ENGINE_PRESENT(e) ? (int)APF_LEVEL_RESET : 0;
     m.level_active[e] = m.level[e];
-    m.level_previous[e] = m.level[e];
   }
   m.last_event = cycle;
   tables_reset();
@@ -650,7 +649,8 @@ void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_p
 }
 
 // FEEDBACK CONTROLLER
-static int level_judge(int engine) {
+// Z first, then the new level, then F, R and H from their values before this end
+static void level_judge(int engine) {
   uint64_t issued = m.issued[engine];
   uint64_t useful = m.useful[engine];
   uint64_t late = m.late[engine];
@@ -661,6 +661,10 @@ static int level_judge(int engine) {
   uint64_t lateness = APF_GET(m.fbthr, APF_FBTHR_LATENESS);
   uint64_t polluting_threshold = APF_GET(m.fbthr, APF_FBTHR_POLLUTION);
   uint64_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);
+  int level = m.level[engine];
+
+  if (level != 0) m.level0_run[engine] = 0;
+  else if (m.level0_run[engine] < LEVEL0_RUN_MAX) m.level0_run[engine]++;
 
   int sampled = issued >= samples;
   int accurate = sampled && useful * 256 >= high * issued;
@@ -668,43 +672,31 @@ static int level_judge(int engine) {
   int is_late = late > 0 && late * 256 >= lateness * useful;
   int polluting = pollution > 0 && pollution * 256 >= polluting_threshold * misses;
   int ceiling = (int)field(m.meshceil, APF_MESHCEIL_LOAD_SHIFT((unsigned)m.mesh_max), APF_MESHCEIL_LOAD_MASK);
+  int waited = m.level0_run[engine] >= (1u << (m.backoff[engine] + 1));
 
-  int level = m.level[engine];
-  int fell = level < m.level_previous[engine];
-  int waited = level > 0 || m.level0_run[engine] >= (1u << (m.backoff[engine] + 1));
+  int next = level;
+  if (level > ceiling) next = level - 1;
+  else if (inaccurate || (sampled && polluting && !accurate)) next = level > 0 ? level - 1 : 0;
+  else if (accurate && (is_late || level == 0) && level < ceiling && !m.held[engine] && (level > 0 || waited))
+    next = level + 1;
+  else if (!sampled && level > 1) next = level - 1;
+  else if (level == 0 && issued == 0 && waited && level < ceiling) next = 1;
 
-  if (level > ceiling) return level - 1;
-  if (inaccurate || (sampled && polluting && !accurate)) return level > 0 ? level - 1 : 0;
-  if (accurate && (is_late || level == 0) && level < ceiling && !fell && waited) return level + 1;
-  if (!sampled && level > 1) return level - 1;
-  return level;
-}
-
-// Z before the judgement, F after it, for adaptive engines only
-static void level_update(int engine) {
-  int level = m.level[engine];
-  if (level == 0) {
-    if (m.level0_run[engine] < LEVEL0_RUN_MAX) m.level0_run[engine]++;
-  } else {
-    m.level0_run[engine] = 0;
-  }
-
-  int next = level_judge(engine);
-  if (m.level_previous[engine] == 0 && level == 1) {
-    if (next != 0) m.backoff[engine] = 0;
+  if (m.climb_pending[engine] && sampled) {
+    if (!(inaccurate || (polluting && !accurate))) m.backoff[engine] = 0;
     else if (m.backoff[engine] < BACKOFF_MAX) m.backoff[engine]++;
   }
-  m.level_previous[engine] = level;
+  if (level == 0 && next == 1) m.climb_pending[engine] = 1;
+  else if (sampled) m.climb_pending[engine] = 0;
+  if (next < level) m.held[engine] = 1;
+  else if (sampled) m.held[engine] = 0;
   m.level[engine] = next;
 }
 
 // An engine below the minimum samples keeps its counts into the next epoch
 static void epoch_end(void) {
-  for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
-    if (!ENGINE_PRESENT(e)) continue;
-    if (engine_adaptive((int)e)) level_update((int)e);
-    else m.level_previous[e] = m.level[e];
-  }
+  for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
+    if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) level_judge((int)e);
   counter_add(&m.epochs);
 
   uint32_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);

@@ -409,9 +409,10 @@ typedef struct {
   int mesh_max;
   int level[APF_NUM_ENGINES];
   int level_active[APF_NUM_ENGINES];
-  int level_previous[APF_NUM_ENGINES];   // level before the last epoch end
   uint32_t level0_run[APF_NUM_ENGINES];  // Z
   uint32_t backoff[APF_NUM_ENGINES];     // F
+  int held[APF_NUM_ENGINES];             // H, after a fall
+  int climb_pending[APF_NUM_ENGINES];    // R, a climb from level 0 not yet judged
   uint32_t epoch_engine[APF_NUM_ENGINES][EP_SLOTS];  // last completed epoch
   uint32_t epoch_misses;
   uint32_t epoch_pollution;

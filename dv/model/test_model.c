@@ -715,30 +715,48 @@ static void test_level_decay(void) {
   start_levels();
   run_epoch(0, 0, 0, 0, 0);
   expect_value((uint64_t)stride_level(), 1, "decay: unsampled 2 falls to 1");
-  for (int i = 0; i < 3; i++) run_epoch(10, 10, 10, 0, 0);
+  for (int i = 0; i < 3; i++) run_epoch(0, 0, 0, 0, 0);
   expect_value((uint64_t)stride_level(), 1, "decay: stops at 1");
   idle(9);
   expect_value((uint64_t)read_status(0x014, &data), 0, "decay: LEVELS read");
   expect_value(data, 0x1111, "decay: every engine stops at 1");
 
-  // Two epochs late and accurate climb to 3, then one unsampled epoch decays
+  // A decay is a fall, and unsampled ends keep the hold
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "decay: first sampled end after the decay holds");
   run_epoch(40, 0, 40, 0, 0);
   run_epoch(40, 0, 40, 0, 0);
   expect_value((uint64_t)stride_level(), 3, "decay: accurate and late climbs to 3");
   run_epoch(0, 0, 0, 0, 0);
   expect_value((uint64_t)stride_level(), 2, "decay: 3 falls to 2");
   run_epoch(40, 0, 40, 0, 0);
-  expect_value((uint64_t)stride_level(), 2, "decay: a decay is a fall, no climb at the next end");
+  expect_value((uint64_t)stride_level(), 2, "decay: no climb at the sampled end after a decay");
   run_epoch(40, 0, 40, 0, 0);
   expect_value((uint64_t)stride_level(), 3, "decay: climbs one end later");
 
-  // Level 0 is left alone by the decay
+  // A quiet engine at level 0 rises to 1 once it has waited
   run_epoch(40, 0, 0, 0, 0);
   run_epoch(40, 0, 0, 0, 0);
   run_epoch(40, 0, 0, 0, 0);
   expect_value((uint64_t)stride_level(), 0, "decay: inaccurate falls to 0");
   run_epoch(0, 0, 0, 0, 0);
-  expect_value((uint64_t)stride_level(), 0, "decay: not below 1, so 0 stays");
+  expect_value((uint64_t)stride_level(), 0, "decay: quiet at level 0 for one end stays");
+  run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "decay: quiet at level 0 for two ends rises");
+  expect_value((uint64_t)m.climb_pending[0], 1, "decay: the quiet rise awaits its judgement");
+
+  // The rise counts as a climb from level 0, so an inaccurate judgement doubles the wait
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value(m.backoff[0], 1, "decay: F after an undone quiet rise");
+  for (int i = 0; i < 3; i++) run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 0, "decay: quiet for three ends waits for four");
+  run_epoch(0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "decay: quiet for four ends rises");
+
+  // Carried issues are not quiet
+  run_epoch(40, 0, 0, 0, 0);
+  for (int i = 0; i < 8; i++) run_epoch(i == 0 ? 10 : 0, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 0, "decay: carried issues keep level 0");
 }
 
 static void test_level_hold(void) {
@@ -760,14 +778,26 @@ static void test_level_hold(void) {
   run_epoch(40, 0, 40, 0, 0);
   expect_value((uint64_t)stride_level(), 2, "hold: climbs after the ceiling fall");
 
-  // A static epoch end sets previous to the level, which ends the hold
+  // The hold lasts until the next sampled end, carried counts included
   run_epoch(40, 0, 0, 0, 0);
-  expect_value((uint64_t)stride_level(), 1, "hold: falls to 1 before a static end");
+  run_epoch(10, 0, 0, 0, 0);
+  expect_value((uint64_t)m.held[0], 1, "hold: kept over an unsampled end");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "hold: no climb on carried counts");
+  expect_value((uint64_t)m.held[0], 0, "hold: ended by the sampled end");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "hold: climbs after the carried judgement");
+
+  // A static spell keeps the hold
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)stride_level(), 1, "hold: falls to 1 before a static spell");
   write_cycle(0x008, CTRL_STRIDE_STATIC_ONLY);
-  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 40, 0, 0);
   write_cycle(0x008, MODEL_CTRL_RESET);
   run_epoch(40, 0, 40, 0, 0);
-  expect_value((uint64_t)stride_level(), 2, "hold: a static end in between lets it climb");
+  expect_value((uint64_t)stride_level(), 1, "hold: kept over a static end");
+  run_epoch(40, 0, 40, 0, 0);
+  expect_value((uint64_t)stride_level(), 2, "hold: climbs after the static spell");
 }
 
 // Waits of 2, 4, 8, 16, 32 and 64 epoch ends, each climb undone at the next end
@@ -785,6 +815,27 @@ static void test_level_backoff(void) {
     expect_value((uint64_t)stride_level(), 0, "backoff: climb undone");
     snprintf(name, sizeof name, "backoff: F after undo %u", i + 1);
     expect_value(m.backoff[0], i < 5 ? i + 1 : 5, name);
+  }
+
+  // A polluting judgement undoes a climb as well, a climb stays pending over an unsampled
+  // end, and carried counts decide F
+  start_levels();
+  run_epoch(40, 0, 0, 0, 0);
+  run_epoch(40, 0, 0, 0, 0);
+  expect_value((uint64_t)epochs_to_climb(), 2, "backoff: climb before a polluting end");
+  run_epoch(40, 25, 0, 10, 3);
+  expect_value((uint64_t)stride_level(), 0, "backoff: polluting and not accurate falls");
+  expect_value(m.backoff[0], 1, "backoff: a polluting judgement undoes the climb");
+  expect_value((uint64_t)epochs_to_climb(), 4, "backoff: climb before an unsampled end");
+  run_epoch(10, 0, 0, 0, 0);
+  expect_value((uint64_t)m.climb_pending[0], 1, "backoff: climb pending over an unsampled end");
+  expect_value(m.backoff[0], 1, "backoff: F unchanged by an unsampled end");
+  run_epoch(30, 0, 0, 0, 0);
+  expect_value(m.backoff[0], 2, "backoff: carried counts undo the climb");
+  expect_value((uint64_t)m.climb_pending[0], 0, "backoff: judged climb no longer pending");
+  for (int i = 0; i < 4; i++) {
+    expect_value((uint64_t)epochs_to_climb(), 8u << i, "backoff: waits double");
+    run_epoch(40, 0, 0, 0, 0);
   }
 
   // Z saturates at 64, which still meets the longest wait
