@@ -278,7 +278,7 @@ line) and helpers.
        proposed again
    * - ``stream_static_adaptive``
      - Static and adaptive epochs, both fields of ``LEVELS`` against the model after every
-       epoch
+       epoch, then a sweep at level 0 with at most one request in 16 triggers
    * - ``dr4_two_streams``
      - A copy loop with two streams in one 2 MiB region, coverage of each
    * - ``dr4_scattered_hits``
@@ -330,7 +330,7 @@ apart, which share one L2 set and therefore miss on every pass.
    * - ``spatial_static_adaptive``
      - Epochs of 1,024 accesses: useless replays take the level from 2 to 1, a static epoch
        uses the static row and keeps it, level 0 passes one trigger in eight, and used lines
-       bring the engine back to 1
+       bring the engine back to 1 at the second epoch end at level 0
    * - ``corr_predict_train``
      - Two lines of one index with different tags and a third with the same index and tag,
        walked in a chain three times at distance 1 and degree 2
@@ -342,7 +342,7 @@ apart, which share one L2 set and therefore miss on every pass.
      - A pass with the engine disabled and half a pass with the global enable cleared, with
        the history kept across both
    * - ``corr_static_adaptive``
-     - Static and adaptive epochs of 1,024 accesses, levels 2, 1, 1, 0 and 1 through probes
+     - Static and adaptive epochs of 1,024 accesses, levels 2, 1, 1, 0, 0 and 1 through probes
        whose successors are never used and a walk whose successors are
 
 Table sweep tests
@@ -455,6 +455,11 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
      - Stride and spatial engines adaptive, stream and correlation static, over ten epochs
        alternately used and useless. ``LEVELS`` is compared with the model after every epoch,
        static engines must keep level 2 and both adaptive engines must move
+   * - ``level_rows_monotone``
+     - Each engine alone and static, on a fresh block and L2 for each of its reset level rows
+       in turn (the correlation engine's training arranged for the row's distance). The
+       requests of one trigger phase, checked in exact mode, must not decrease from
+       ``LEVEL0`` to ``LEVEL4``, and the counts are printed
    * - ``evicted_entry``
      - Feedback for a line whose table entry was evicted. For each engine alone: slow last
        requests, then a replaced stride entry, reused stream trackers, ended spatial
@@ -466,10 +471,14 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
      - The coverage, accuracy and timeliness targets in the reset configuration (every engine
        enabled) on unit stride and on struct strides of 24, 48, 80, 96 and 160 bytes, 2 MiB
        pages, with the requests taken from each engine
-   * - ``perf_random_lines``, ``perf_random_runs``
-     - Uniform random lines and random short runs with every engine enabled. Requests must be
-       below 10% of demand accesses from the third epoch, and the requests of each engine in
-       the first epoch are printed
+   * - ``perf_random_lines``
+     - Uniform random lines with every engine enabled. Requests must be below 10% of demand
+       accesses from the third epoch, and the requests of each engine in the first epoch are
+       printed
+   * - ``perf_random_runs``
+     - Random short runs with every engine enabled, over twelve epochs. Requests must be below
+       10% of demand accesses in the third epoch, and the requests, accuracy and levels of
+       every epoch are printed, which shows the backoff of the climbs from level 0
    * - ``perf_random_reuse``
      - Uniform random accesses to 2,048 lines in 32 L2 sets, so lines recur and still miss and
        the correlation engine predicts from stale successors. Requests must be below 10% of

@@ -17,17 +17,17 @@ endfunction
 // Random lines of one L2 set. Each takes a successor entry of its own under either hash, and
 // none shares one with the other line given, so under either hash no entry is overwritten by
 // another of these lines.
-task automatic corr_spread_lines(input logic [LineW-1:0] set_line,
-                                 input logic [LineW-1:0] pad_line, input int count,
-                                 output logic [LineW-1:0] lines[$]);
+task automatic corr_spread_lines(input logic [LineW-1:0] set_line, input logic [LineW-1:0] pad_line,
+                                 input int count, output logic [LineW-1:0] lines[$]);
   bit fold_taken[logic [11:0]];
   bit remainder_taken[logic [11:0]];
   fold_taken[corr_fold_index(pad_line)] = 1;
   remainder_taken[corr_remainder_index(pad_line)] = 1;
   lines.delete();
   while (lines.size() < count) begin
-    logic [LineW-1:0] line = LineW'((longint'(rng.range(1, (1 << 17) - 1)) << 11)) |
-                             (set_line & LineW'(11'h7FF));
+    logic [LineW-1:0] line = LineW'((longint'(rng.range(
+        1, (1 << 17) - 1
+    )) << 11)) | (set_line & LineW'(11'h7FF));
     logic [11:0] fold = corr_fold_index(line);
     logic [11:0] remainder = corr_remainder_index(line);
     if (fold_taken.exists(fold) || remainder_taken.exists(remainder)) continue;
@@ -45,16 +45,17 @@ function automatic void corr_sa_probes(input logic [LineW-1:0] first_order[$],
   bit taken[logic [LineW-1:0]];
   logic [LineW-1:0] next_of[2][logic [LineW-1:0]];
   for (int i = 0; i + 1 < first_order.size(); i++) next_of[0][first_order[i]] = first_order[i+1];
-  for (int i = 0; i + 1 < second_order.size(); i++)
-    next_of[1][second_order[i]] = second_order[i+1];
+  for (int i = 0; i + 1 < second_order.size(); i++) next_of[1][second_order[i]] = second_order[i+1];
   probes.delete();
   // only the older part of the last pass, which the L2 set has evicted
   for (int i = 0; i < second_order.size() - 20 && probes.size() < count; i++) begin
     logic [LineW-1:0] line = second_order[i];
     bit clash = 0;
-    for (int o = 0; o < 2; o++) if (next_of[o].exists(line) && taken.exists(next_of[o][line])) clash = 1;
+    for (int o = 0; o < 2; o++)
+    if (next_of[o].exists(line) && taken.exists(next_of[o][line])) clash = 1;
     foreach (taken[other])
-      for (int o = 0; o < 2; o++) if (next_of[o].exists(other) && next_of[o][other] == line) clash = 1;
+    for (int o = 0; o < 2; o++)
+    if (next_of[o].exists(other) && next_of[o][other] == line) clash = 1;
     if (clash) continue;
     probes.push_back(line);
     taken[line] = 1;
@@ -74,8 +75,11 @@ task automatic test_corr_static_adaptive();
   localparam int Probes = 8;
   logic [PcW-1:0] pad_pc = 64'h0000_0000_8004_7808;
   logic [PaW-1:0] pad_addr = 52'h0_8700_0040;
-  int unsigned adaptive = (CtrlReset & ~32'hF0) | 32'h1 | ctrl_enable(EngCorr) |
-                          ctrl_adaptive(EngCorr);
+  int unsigned adaptive = (CtrlReset & ~32'hF0) | 32'h1 | ctrl_enable(
+      EngCorr
+  ) | ctrl_adaptive(
+      EngCorr
+  );
   int unsigned static_mode = adaptive & ~ctrl_adaptive(EngCorr);
   logic [LineW-1:0] first_order[$];
   logic [LineW-1:0] second_order[$];
@@ -95,11 +99,11 @@ task automatic test_corr_static_adaptive();
   reg_write(reg_eng_level(EngCorr, 1), row(1, 1, 1));
   reg_write(reg_eng_level(EngCorr, 0), row(1, 1, 1));
   eng_corr_distance = 1;
-  eng_corr_degree = 2;
+  eng_corr_degree   = 2;
   eng_sweep_done();
   set_exact(1);
   first_access = eng_accesses.size();
-  first_issue = eng_issues.size();
+  first_issue  = eng_issues.size();
 
   // epoch 1, static: two orders of one chain give every entry two successors. The chain is
   // longer than an L2 set, so every pass misses.
@@ -140,11 +144,14 @@ task automatic test_corr_static_adaptive();
   eng_pad_to(4 * EpochLength, pad_pc, pad_addr);
   eng_check_level("after epoch 4", EngCorr, 0);
 
-  // epoch 5 at level 0: the second order again, whose successors are used
-  eng_pad_to(4 * EpochLength + 20, pad_pc, pad_addr);
-  corr_walk(second_order);
-  eng_pad_to(5 * EpochLength, pad_pc, pad_addr);
-  eng_check_level("after epoch 5", EngCorr, 1);
+  // epochs 5 and 6 at level 0: the second order again, whose successors are used. The engine
+  // fell at the end of epoch 4, so it climbs only at the second end at level 0.
+  for (int epoch = 5; epoch <= 6; epoch++) begin
+    eng_pad_to((epoch - 1) * EpochLength + 20, pad_pc, pad_addr);
+    corr_walk(second_order);
+    eng_pad_to(epoch * EpochLength, pad_pc, pad_addr);
+    eng_check_level($sformatf("after epoch %0d", epoch), EngCorr, epoch == 5 ? 0 : 1);
+  end
 
-  corr_check("five epochs", first_access, first_issue);
+  corr_check("six epochs", first_access, first_issue);
 endtask

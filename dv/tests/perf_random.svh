@@ -10,8 +10,8 @@ task automatic perf_epoch_rates(input int epochs, input int length, output real 
   for (int epoch = 1; epoch <= epochs; epoch++) begin
     perf_wait_epoch(epoch, length);
     rates[epoch-1] = perf_ratio(issued_count - issued_before, length);
-    accuracy[epoch-1] = perf_ratio(l2.first_uses + l2.late_merges - used_before,
-                                   issued_count - issued_before);
+    accuracy[epoch-1] =
+        perf_ratio(l2.first_uses + l2.late_merges - used_before, issued_count - issued_before);
     issued_before = issued_count;
     used_before = l2.first_uses + l2.late_merges;
     perf_check_levels($sformatf("after epoch %0d", epoch), levels[epoch-1]);
@@ -23,15 +23,23 @@ function automatic string perf_first_epoch_engines();
   string text = "";
   if (perf_epochs.size() == 0) return " no epoch ended";
   for (int engine = 0; engine < NumEngines; engine++)
-    text = {text, $sformatf(" %s %0d", regs_engine_name(engine), perf_epochs[0].taken[engine])};
+  text = {text, $sformatf(" %s %0d", regs_engine_name(engine), perf_epochs[0].taken[engine])};
   return text;
 endfunction
 
 function automatic string perf_rate_list(real rates[], real accuracy[], int levels[]);
   string text = "";
   foreach (rates[i])
-    text = {text, $sformatf(" epoch %0d %0.3f (accuracy %0.2f, level %0d after)", i + 1,
-                            rates[i], accuracy[i], levels[i])};
+  text = {
+    text,
+    $sformatf(
+        " epoch %0d %0.3f (accuracy %0.2f, level %0d after)",
+        i + 1,
+        rates[i],
+        accuracy[i],
+        levels[i]
+    )
+  };
   return text;
 endfunction
 
@@ -47,26 +55,28 @@ task automatic test_perf_random_lines();
   perf_fresh(60);
   reg_write(RegEpoch, EpochLength);
   for (int i = 0; i < Epochs * EpochLength; i++) begin
-    direct_access(pcs[rng.range(0, 3)], 52'h0_4000_0000 + PaW'(rng.range(0, 65535)) * 64 +
-                  PaW'(8 * rng.range(0, 7)), 1);
+    direct_access(pcs[rng.range(0, 3)], 52'h0_4000_0000 + PaW'(rng.range(0, 65535
+                  )) * 64 + PaW'(8 * rng.range(0, 7)), 1);
     direct_gap(2);
   end
   perf_epoch_rates(Epochs, EpochLength, rates, accuracy, levels);
-  $display("figure: perf_random_lines issued per demand access:%s",
-           perf_rate_list(rates, accuracy, levels));
+  $display("figure: perf_random_lines issued per demand access:%s", perf_rate_list(rates, accuracy,
+                                                                                   levels));
   $display("figure: perf_random_lines taken in epoch 1 by engine:%s", perf_first_epoch_engines());
-  if (CtrlReset != regs_ctrl('hF, 'hF)) test_fail("the reset configuration does not enable every engine");
+  if (CtrlReset != regs_ctrl('hF, 'hF))
+    test_fail("the reset configuration does not enable every engine");
 
   for (int epoch = 3; epoch <= Epochs; epoch++)
     if (rates[epoch-1] >= 0.10)
-      test_fail($sformatf("epoch %0d issued %0.3f per demand access, limit 0.10", epoch,
-                          rates[epoch-1]));
+      test_fail($sformatf(
+                "epoch %0d issued %0.3f per demand access, limit 0.10", epoch, rates[epoch-1]));
 endtask
 
-// Short strided runs of 3 to 5 accesses, each from a random base with a random stride.
+// Short strided runs of 3 to 5 accesses, each from a random base with a random stride, over
+// twelve epochs.
 task automatic test_perf_random_runs();
   localparam int EpochLength = 1024;
-  localparam int Epochs = 5;
+  localparam int Epochs = 12;
   logic [PcW-1:0] pcs[4] = '{64'h8000_7400, 64'h8000_7504, 64'h8000_7608, 64'h8000_770C};
   real rates[];
   real accuracy[];
@@ -81,24 +91,25 @@ task automatic test_perf_random_runs();
     longint stride = 64 * rng.range(1, 16) * (rng.chance(500) ? -1 : 1);
     int length = rng.range(3, 5);
     for (int i = 0; i < length && queued < Epochs * EpochLength; i++) begin
-      direct_access(pcs[run % 4], base + PaW'(stride * i), 1);
+      direct_access(pcs[run%4], base + PaW'(stride * i), 1);
       direct_gap(2);
       queued++;
     end
     run++;
   end
   perf_epoch_rates(Epochs, EpochLength, rates, accuracy, levels);
-  $display("figure: perf_random_runs issued per demand access:%s",
-           perf_rate_list(rates, accuracy, levels));
+  $display("figure: perf_random_runs issued per demand access:%s", perf_rate_list(rates, accuracy,
+                                                                                  levels));
   $display("figure: perf_random_runs per engine:%s", perf_epoch_text());
   $display("figure: perf_random_runs taken in epoch 1 by engine:%s", perf_first_epoch_engines());
-  if (CtrlReset != regs_ctrl('hF, 'hF)) test_fail("the reset configuration does not enable every engine");
+  if (CtrlReset != regs_ctrl('hF, 'hF))
+    test_fail("the reset configuration does not enable every engine");
 
-  // Later epochs are figures only. At level 0 these runs are about half accurate, and an
-  // epoch that reaches the high accuracy threshold climbs back to level 1 by the level-0 rule.
+  // The limit applies to epoch 3. The epochs after it are printed to show the backoff of the
+  // climbs from level 0, which these runs, about half accurate at level 0, set off by chance.
   if (rates[0] <= 0.10)
-    test_fail($sformatf("epoch 1 issued %0.3f per demand access, the stimulus must exceed 0.10",
-                        rates[0]));
+    test_fail($sformatf(
+              "epoch 1 issued %0.3f per demand access, the stimulus must exceed 0.10", rates[0]));
   if (rates[2] >= 0.10)
     test_fail($sformatf("epoch 3 issued %0.3f per demand access, limit 0.10", rates[2]));
 endtask
@@ -145,8 +156,8 @@ task automatic test_perf_random_reuse();
   perf_fresh(60);
   reg_write(RegEpoch, EpochLength);
   for (int i = 0; i < Epochs * EpochLength; i++) begin
-    direct_access(pcs[rng.range(0, 3)],
-                  {footprint[rng.range(0, footprint.size() - 1)], 6'(8 * rng.range(0, 7))}, 1);
+    direct_access(pcs[rng.range(0, 3)], {
+                  footprint[rng.range(0, footprint.size()-1)], 6'(8 * rng.range(0, 7))}, 1);
     direct_gap(2);
   end
   perf_epoch_rates(Epochs, EpochLength, rates, accuracy, levels);
@@ -156,26 +167,29 @@ task automatic test_perf_random_reuse();
   for (int engine = 0; engine < NumEngines; engine++) begin
     first_epoch[engine] = 0;
     for (int epoch = 1; epoch <= perf_epochs.size() && epoch <= Epochs; epoch++)
-      if (perf_epochs[epoch-1].taken[engine] >
+    if (perf_epochs[epoch-1].taken[engine] >
           (epoch > 1 ? perf_epochs[epoch-2].taken[engine] : 0)) begin
-        first_epoch[engine] = epoch;
-        break;
-      end
+      first_epoch[engine] = epoch;
+      break;
+    end
     if (first_epoch[engine] > 0) begin
       longint taken = perf_epochs[first_epoch[engine]-1].taken[engine] -
                       (first_epoch[engine] > 1 ? perf_epochs[first_epoch[engine]-2].taken[engine] : 0);
-      text = {text, $sformatf(" %s epoch %0d (%0d taken)", regs_engine_name(engine),
-                              first_epoch[engine], taken)};
+      text = {
+        text,
+        $sformatf(" %s epoch %0d (%0d taken)", regs_engine_name(engine), first_epoch[engine], taken)
+      };
       if (block_first == 0 || first_epoch[engine] < block_first) block_first = first_epoch[engine];
     end else begin
       text = {text, $sformatf(" %s none", regs_engine_name(engine))};
     end
   end
-  $display("figure: perf_random_reuse issued per demand access:%s",
-           perf_rate_list(rates, accuracy, levels));
+  $display("figure: perf_random_reuse issued per demand access:%s", perf_rate_list(rates, accuracy,
+                                                                                   levels));
   $display("figure: perf_random_reuse per engine:%s", perf_epoch_text());
   $display("figure: perf_random_reuse first issuing epoch by engine:%s", text);
-  if (CtrlReset != regs_ctrl('hF, 'hF)) test_fail("the reset configuration does not enable every engine");
+  if (CtrlReset != regs_ctrl('hF, 'hF))
+    test_fail("the reset configuration does not enable every engine");
 
   // RATE LIMIT
   // The block issues below 0.10 requests per demand access in every epoch from the third one
@@ -183,10 +197,17 @@ task automatic test_perf_random_reuse();
   if (block_first == 0) test_fail("no engine issued, so the trace cannot judge the limit");
   if (first_epoch[EngCorr] == 0) test_fail("the correlation engine never issued");
   if (block_first + 2 > Epochs)
-    test_fail($sformatf("the first request came in epoch %0d of %0d, too late to judge the limit",
-                        block_first, Epochs));
+    test_fail($sformatf(
+              "the first request came in epoch %0d of %0d, too late to judge the limit",
+              block_first,
+              Epochs
+              ));
   for (int epoch = block_first + 2; epoch <= Epochs; epoch++)
     if (rates[epoch-1] >= 0.10)
-      test_fail($sformatf("epoch %0d issued %0.3f per demand access, limit 0.10 from epoch %0d",
-                          epoch, rates[epoch-1], block_first + 2));
+      test_fail($sformatf(
+                "epoch %0d issued %0.3f per demand access, limit 0.10 from epoch %0d",
+                epoch,
+                rates[epoch-1],
+                block_first + 2
+                ));
 endtask

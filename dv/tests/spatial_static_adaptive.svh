@@ -1,17 +1,15 @@
 // Replays the full pattern on count fresh regions, the first of them passed by level-0
 // sampling when pass_first is set, and returns the lines issued.
-task automatic spatial_sa_replays(input string where, input logic [PcW-1:0] pc,
-                                  inout int region, input int count, input int distance,
-                                  input int degree, input bit sampled,
-                                  ref logic [LineW-1:0] issued[$]);
+task automatic spatial_sa_replays(input string where, input logic [PcW-1:0] pc, inout int region,
+                                  input int count, input int distance, input int degree,
+                                  input bit sampled, ref logic [LineW-1:0] issued[$]);
   logic [LineW-1:0] replay = line_of(52'h0_7600_0000);
   int first = eng_issues.size();
   logic [LineW-1:0] lines[$];
   for (int i = 0; i < count; i++) begin
     bit passes = !sampled || i == 0;
-    spatial_replay($sformatf("%s, replay %0d", where, i), pc,
-                   replay + LineW'(region) * RegionLines, 16, passes ? '1 : '0, distance,
-                   degree);
+    spatial_replay($sformatf("%s, replay %0d", where, i), pc, replay + LineW'(region) * RegionLines,
+                   16, passes ? '1 : '0, distance, degree);
     region++;
   end
   eng_lines_from(first, EngSpatial, lines);
@@ -23,8 +21,11 @@ task automatic test_spatial_static_adaptive();
   logic [PcW-1:0] pc = 64'h0000_0000_8005_7040;
   logic [PcW-1:0] pad_pc = 64'h0000_0000_8005_7808;
   logic [PaW-1:0] pad_addr = 52'h0_7700_0040;
-  int unsigned adaptive = (CtrlReset & ~32'hF0) | 32'h1 | ctrl_enable(EngSpatial) |
-                          ctrl_adaptive(EngSpatial);
+  int unsigned adaptive = (CtrlReset & ~32'hF0) | 32'h1 | ctrl_enable(
+      EngSpatial
+  ) | ctrl_adaptive(
+      EngSpatial
+  );
   int unsigned static_mode = adaptive & ~ctrl_adaptive(EngSpatial);
   logic [LineW-1:0] issued[$];
   int region = 0;
@@ -41,8 +42,8 @@ task automatic test_spatial_static_adaptive();
   // two generations of the full region at offset 16
   for (int round = 0; round < 2; round++) begin
     spatial_learn(pc, line_of(52'h0_7400_0000) + LineW'(round) * RegionLines, 16, '1);
-    spatial_fill(64'h0000_0000_8005_7404,
-                 line_of(52'h0_7500_0000) + LineW'(66 * round) * RegionLines, 66);
+    spatial_fill(64'h0000_0000_8005_7404, line_of(52'h0_7500_0000
+                 ) + LineW'(66 * round) * RegionLines, 66);
   end
   wait_idle();
 
@@ -65,17 +66,20 @@ task automatic test_spatial_static_adaptive();
   eng_pad_to(3 * EpochLength, pad_pc, pad_addr);
   eng_check_level("after epoch 3", EngSpatial, 0);
 
-  // epoch 4 at level 0: one trigger in eight, and every line it brings is used, so the
-  // engine climbs
-  eng_pad_to(3 * EpochLength + 20, pad_pc, pad_addr);
-  issued.delete();
-  spatial_sa_replays("level 0", pc, region, 8, 4, 1, 1, issued);
-  foreach (issued[i]) begin
-    direct_access(pc + 64'h10, {issued[i], 6'h0}, 1);
-    direct_gap(3);
+  // epochs 4 and 5 at level 0: one trigger in eight, and every line it brings is used. The
+  // engine fell at the end of epoch 3, so it climbs only at the second end at level 0.
+  for (int epoch = 4; epoch <= 5; epoch++) begin
+    eng_pad_to((epoch - 1) * EpochLength + 20, pad_pc, pad_addr);
+    issued.delete();
+    spatial_sa_replays($sformatf("level 0, epoch %0d", epoch), pc, region, 8, 4, 1, 1, issued);
+    foreach (issued[i]) begin
+      direct_access(pc + 64'h10, {issued[i], 6'h0}, 1);
+      direct_gap(3);
+    end
+    eng_pad_to(epoch * EpochLength, pad_pc, pad_addr);
+    eng_check_level($sformatf("after epoch %0d", epoch), EngSpatial, epoch == 4 ? 0 : 1);
   end
-  eng_pad_to(4 * EpochLength, pad_pc, pad_addr);
-  eng_check_level("after epoch 4", EngSpatial, 1);
-  $display("figure: spatial_static_adaptive levels 1, 1 (static), 0, 1 as expected, %0d lines at level 0",
-           issued.size());
+  $display(
+      "figure: spatial_static_adaptive levels 1, 1 (static), 0, 0, 1 as expected, %0d lines at level 0 in epoch 5",
+      issued.size());
 endtask

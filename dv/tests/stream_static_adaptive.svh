@@ -6,8 +6,7 @@ task automatic stream_sa_epoch(input int epoch, input bit accurate, input int le
   if (accurate) begin
     stream_sweep(region + 46'h100, 1, length, 1, 6);
   end else begin
-    for (int n = 0; n < length / 3; n++)
-      stream_sweep(region + LineW'(n) * 46'h40, 1, 3, 1, 2);
+    for (int n = 0; n < length / 3; n++) stream_sweep(region + LineW'(n) * 46'h40, 1, 3, 1, 2);
     stream_sweep(region + 46'h7F00, 1, length % 3, 1, 2);
   end
   perf_wait_epoch(epoch, length);
@@ -31,17 +30,21 @@ task automatic test_stream_static_adaptive();
 
   perf_fresh(200);
   l2.prefetch_mshrs = 64;
-  l2.demand_mshrs = 1 << 20;
+  l2.demand_mshrs   = 1 << 20;
   reg_write(RegEpoch, EpochLength);
   reg_write(reg_eng_static(EngStream), row(8, 2, 1));
 
   foreach (accurate[epoch]) begin
     reg_write(RegCtrl, adaptive[epoch] ? stream_adaptive : stream_static);
-    stream_sa_epoch(epoch + 1, accurate[epoch], EpochLength,
-                    line_of(52'h0_5000_0000) + LineW'(epoch) * 46'h8000, levels[epoch]);
+    stream_sa_epoch(epoch + 1, accurate[epoch], EpochLength, line_of(52'h0_5000_0000
+                    ) + LineW'(epoch) * 46'h8000, levels[epoch]);
     if (!adaptive[epoch] && levels[epoch] != previous)
-      test_fail($sformatf("static stream engine moved from level %0d to %0d in epoch %0d",
-                          previous, levels[epoch], epoch + 1));
+      test_fail($sformatf(
+                "static stream engine moved from level %0d to %0d in epoch %0d",
+                previous,
+                levels[epoch],
+                epoch + 1
+                ));
     if (adaptive[epoch] && levels[epoch] > previous) rose = 1;
     if (adaptive[epoch] && levels[epoch] < previous) fell = 1;
     previous = levels[epoch];
@@ -49,7 +52,7 @@ task automatic test_stream_static_adaptive();
   end
   wait_idle();
 
-  // At level 0 one trigger in eight passes, each with one line, which exact mode checks. The
+  // At level 0 one trigger in sixteen passes, each with one line, which exact mode checks. The
   // first 16 accesses of the epoch are single misses, because level 0 applies from the 16th.
   // The counters are cleared of the drops of the epochs before, as exact mode needs them zero.
   issued_before = stream_issued_by[EngStream];
@@ -59,12 +62,15 @@ task automatic test_stream_static_adaptive();
   stream_sweep(line_of(52'h0_5000_0000) + LineW'(10) * 46'h8000, 1, 200, 1, 6);
   wait_idle();
   stream_check_levels("after the level-0 sweep", stride_level, level);
-  $display("figure: stream_static_adaptive stream levels after epochs 1 to 10:%s (adaptive in epochs 1, 2, 5, 6, 9 and 10), %0d requests for 200 accesses at level 0",
-           text, stream_issued_by[EngStream] - issued_before);
+  $display(
+      "figure: stream_static_adaptive stream levels after epochs 1 to 10:%s (adaptive in epochs 1, 2, 5, 6, 9 and 10), %0d requests for 200 accesses at level 0",
+      text, stream_issued_by[EngStream] - issued_before);
   if (!rose || !fell) test_fail($sformatf("stream levels%s never moved both ways", text));
-  if (levels[9] != 0) test_fail($sformatf("stream level %0d after two more useless epochs", levels[9]));
+  if (levels[9] != 0)
+    test_fail($sformatf("stream level %0d after two more useless epochs", levels[9]));
   if (stream_issued_by[EngStream] - issued_before == 0 ||
-      stream_issued_by[EngStream] - issued_before > 200 / 8 + 1)
-    test_fail($sformatf("%0d requests for 200 accesses at level 0",
-                        stream_issued_by[EngStream] - issued_before));
+      stream_issued_by[EngStream] - issued_before > 200 / 16 + 1)
+    test_fail(
+        $sformatf(
+        "%0d requests for 200 accesses at level 0", stream_issued_by[EngStream] - issued_before));
 endtask

@@ -80,6 +80,7 @@
 `include "range_levels.svh"
 `include "range_thresholds.svh"
 `include "adaptive_two.svh"
+`include "level_rows_monotone.svh"
 `include "evicted_entry.svh"
 `include "rev_common.svh"
 `include "rev_record_copy.svh"
@@ -174,6 +175,7 @@ task automatic run_test(input string name);
     "range_levels": test_range_levels();
     "range_thresholds": test_range_thresholds();
     "adaptive_two": test_adaptive_two();
+    "level_rows_monotone": test_level_rows_monotone();
     "evicted_entry": test_evicted_entry();
     "rev_record_copy": test_rev_record_copy();
     "rev_page_stride": test_rev_page_stride();
