@@ -84,6 +84,7 @@ task automatic test_corr_static_adaptive();
   logic [LineW-1:0] first_order[$];
   logic [LineW-1:0] second_order[$];
   logic [LineW-1:0] probes[$];
+  logic [LineW-1:0] flush_lines[$];
   int first_access, first_issue;
 
   // Degree 2 at level 2 and in the static row, degree 1 below, so the row in use shows in the
@@ -119,6 +120,13 @@ task automatic test_corr_static_adaptive();
   if (probes.size() < 3 * Probes) test_fail($sformatf("only %0d probe lines", probes.size()));
   corr_walk(first_order);
   corr_walk(second_order);
+
+  // The second walk loads successors that the probes propose again. A second chain walked
+  // twice loads more lines than the recent-issue filter holds, so that no probe candidate is
+  // dropped there and each probe epoch is sampled.
+  corr_spread_lines(line_of(52'h0_8680_0000) + 46'h2B, line_of(pad_addr), 72, flush_lines);
+  corr_walk(flush_lines);
+  corr_walk(flush_lines);
   eng_pad_to(EpochLength, pad_pc, pad_addr);
   eng_check_level("after the static epoch 1", EngCorr, 2);
 
