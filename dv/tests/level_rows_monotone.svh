@@ -1,6 +1,3 @@
-// Each engine alone and static, with its static row set to each reset level row in turn, on a
-// fresh block and L2 for every row. The requests of the trigger phase must not decrease from
-// the LEVEL0 row to the LEVEL4 row, and exact mode checks each of them against the model.
 localparam int RowsGap = 16;  // cycles from one access to the next
 localparam int RowsCorrTriggers = 128;  // a multiple of every reset distance
 
@@ -33,20 +30,22 @@ endtask
 localparam int RowsSpatialOffset = 16;
 
 task automatic rows_spatial_train(input logic [PcW-1:0] pc, input logic [PaW-1:0] base);
+  logic [LineW-1:0] fill_first = line_of(base + 52'h10_0000);
   for (int round = 0; round < 2; round++) begin
     spatial_learn(pc, line_of(base) + LineW'(round) * RegionLines, RowsSpatialOffset, '1);
-    spatial_fill(64'h0000_0000_8003_2404, line_of(base + 52'h10_0000
-                 ) + LineW'(66 * round) * RegionLines, 66);
+    spatial_fill(64'h0000_0000_8003_2404, fill_first + LineW'(66 * round) * RegionLines, 66);
   end
   wait_idle();
 endtask
 
 task automatic rows_spatial_triggers(input logic [PcW-1:0] pc, input logic [PaW-1:0] base,
                                      input int unsigned row_value);
+  logic [LineW-1:0] first = line_of(base + 52'h20_0000);
+  int distance = int'(row_value & 'h7F);
+  int degree = int'((row_value >> 8) & 'hF);
   for (int i = 0; i < 4; i++)
-    spatial_replay($sformatf("replay %0d", i), pc, line_of(base + 52'h20_0000
-                   ) + LineW'(i) * RegionLines, RowsSpatialOffset, '1, int'(row_value & 'h7F),
-                   int'((row_value >> 8) & 'hF));
+    spatial_replay($sformatf("replay %0d", i), pc, first + LineW'(i) * RegionLines,
+                   RowsSpatialOffset, '1, distance, degree);
 endtask
 
 // CORRELATION
@@ -54,29 +53,15 @@ endtask
 // The first pass walks blocks of D trigger lines followed by their D A lines, the second the
 // same with B lines, so each trigger line's entry holds B as succ0 and A as succ1 whatever D
 // is. The trigger phase then walks the trigger lines alone. All lines sit in one L2 set, so
-// every access misses, and each takes a successor set and an entry of its own under the index
-// of the specification (the line modulo 2047) and under the earlier GF(2) remainder index.
-function automatic logic [11:0] rows_remainder_index(input logic [LineW-1:0] line);
-  logic [11:0] power = 12'h001;
-  logic [11:0] index = '0;
-  for (int b = 0; b < LineW; b++) begin
-    if (line[b]) index ^= power;
-    power = power[11] ? {power[10:0], 1'b0} ^ 12'h053 : {power[10:0], 1'b0};
-  end
-  return index;
-endfunction
-
+// every access misses, and each has a successor set of its own.
 task automatic rows_corr_lines(input int count, output logic [LineW-1:0] lines[$]);
   bit set_taken[longint];
-  bit index_taken[logic [11:0]];
   lines.delete();
   while (lines.size() < count) begin
     logic [LineW-1:0] line = LineW'((longint'(rng.range(16, (1 << 17) - 1)) << 11) | 11'h2A7);
     longint set = longint'(line) % 2047;
-    logic [11:0] index = rows_remainder_index(line);
-    if (set_taken.exists(set) || index_taken.exists(index)) continue;
+    if (set_taken.exists(set)) continue;
     set_taken[set] = 1;
-    index_taken[index] = 1;
     lines.push_back(line);
   end
 endtask
@@ -111,6 +96,7 @@ task automatic rows_run(input int engine, input int level, input logic [LineW-1:
   logic [PcW-1:0] spatial_pc = 64'h0000_0000_8003_2040;
   longint earlier[NumEngines];
   logic [31:0] value;
+  string where;
 
   perf_fresh(30);
   l2.prefetch_mshrs = 64;
@@ -139,61 +125,38 @@ task automatic rows_run(input int engine, input int level, input logic [LineW-1:
   triggered = regs_issued_by[engine] - earlier[engine];
 
   // every request of the row, against the issued counter and the model's
+  where = {regs_engine_name(engine), " ", rows_text(engine, level)};
   reg_read(cnt_eng(engine, CntIssued), value);
   if (longint'(value) != regs_issued_by[engine])
-    test_fail($sformatf(
-              "%s %s: issued counter %0d, %0d taken at the port",
-              regs_engine_name(
-                  engine
-              ),
-              rows_text(
-                  engine, level
-              ),
-              value,
-              regs_issued_by[engine]
-              ));
+    test_fail($sformatf("%s: issued counter %0d, %0d taken", where, value, regs_issued_by[engine]));
   for (int other = 0; other < NumEngines; other++)
     if (other != engine && regs_issued_by[other] != 0)
-      test_fail($sformatf(
-                "%s alone: %0d requests from engine %0d",
-                regs_engine_name(
-                    engine
-                ),
-                regs_issued_by[other],
-                other
-                ));
+      test_fail($sformatf("%s: %0d requests from engine %0d", where, regs_issued_by[other], other));
 endtask
 
+// Each engine alone and static, with its static row set to each reset level row in turn, on a
+// fresh block and L2 for every row. The requests of the trigger phase must not decrease from
+// the LEVEL0 row to the LEVEL4 row, and exact mode checks each of them against the model.
 task automatic test_level_rows_monotone();
   logic [LineW-1:0] corr_lines[$];
   rows_corr_lines(3 * RowsCorrTriggers, corr_lines);
 
   for (int engine = 0; engine < NumEngines; engine++) begin
+    string name = regs_engine_name(engine);
     longint counts[NumLevels];
     string text = "";
     for (int level = 0; level < NumLevels; level++) begin
       rows_run(engine, level, corr_lines, counts[level]);
       text = {text, $sformatf(" %s %0d", rows_text(engine, level), counts[level])};
     end
-    $display("figure: level_rows_monotone %s requests of the trigger phase:%s", regs_engine_name(
-             engine), text);
-    if (counts[0] == 0)
-      test_fail($sformatf("%s: the LEVEL0 row issued nothing", regs_engine_name(engine)));
-    for (int level = 1; level < NumLevels; level++)
-    if (counts[level] < counts[level-1])
-      test_fail($sformatf(
-                "%s: %s issued %0d, fewer than %0d at %s",
-                regs_engine_name(
-                    engine
-                ),
-                rows_text(
-                    engine, level
-                ),
-                counts[level],
-                counts[level-1],
-                rows_text(
-                    engine, level - 1
-                )
-                ));
+    $display("figure: level_rows_monotone %s requests of the trigger phase:%s", name, text);
+    if (counts[0] == 0) test_fail($sformatf("%s: the LEVEL0 row issued nothing", name));
+    for (int level = 1; level < NumLevels; level++) begin
+      string  row = rows_text(engine, level);
+      string  below = rows_text(engine, level - 1);
+      longint lower = counts[level-1];
+      if (counts[level] < lower)
+        test_fail($sformatf("%s: %s %0d under %s %0d", name, row, counts[level], below, lower));
+    end
   end
 endtask
