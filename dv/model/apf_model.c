@@ -76,7 +76,7 @@ static void settings_reset(void) {
   m.stream_cfg = APF_STREAM_RESET;
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++) {
     m.row_static[e] = APF_ROW_STATIC_RESET;
-    for (unsigned l = 0; l < APF_NUM_LEVELS; l++) m.row_level[e][l] = APF_ROW_LEVEL_RESET(l);
+    for (unsigned l = 0; l < APF_NUM_LEVELS; l++) m.row_level[e][l] = APF_ROW_LEVEL_RESET_ENG(e, l);
   }
 
   m.age_limit_peak = setting_age_limit();
@@ -649,7 +649,8 @@ void apf_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_p
 }
 
 // FEEDBACK CONTROLLER
-static int level_judge(int engine) {
+// Z first, then the new level, then F, R and H from their values before this end
+static void level_judge(int engine) {
   uint64_t issued = m.issued[engine];
   uint64_t useful = m.useful[engine];
   uint64_t late = m.late[engine];
@@ -660,6 +661,10 @@ static int level_judge(int engine) {
   uint64_t lateness = APF_GET(m.fbthr, APF_FBTHR_LATENESS);
   uint64_t polluting_threshold = APF_GET(m.fbthr, APF_FBTHR_POLLUTION);
   uint64_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);
+  int level = m.level[engine];
+
+  if (level != 0) m.level0_run[engine] = 0;
+  else if (m.level0_run[engine] < LEVEL0_RUN_MAX) m.level0_run[engine]++;
 
   int sampled = issued >= samples;
   int accurate = sampled && useful * 256 >= high * issued;
@@ -667,18 +672,31 @@ static int level_judge(int engine) {
   int is_late = late > 0 && late * 256 >= lateness * useful;
   int polluting = pollution > 0 && pollution * 256 >= polluting_threshold * misses;
   int ceiling = (int)field(m.meshceil, APF_MESHCEIL_LOAD_SHIFT((unsigned)m.mesh_max), APF_MESHCEIL_LOAD_MASK);
+  int waited = m.level0_run[engine] >= (1u << (m.backoff[engine] + 1));
 
-  int level = m.level[engine];
-  if (level > ceiling) return level - 1;
-  if (inaccurate || (sampled && polluting && !accurate)) return level > 0 ? level - 1 : 0;
-  if (accurate && (is_late || level == 0) && level < ceiling) return level + 1;
-  return level;
+  int next = level;
+  if (level > ceiling) next = level - 1;
+  else if (inaccurate || (sampled && polluting && !accurate)) next = level > 0 ? level - 1 : 0;
+  else if (accurate && (is_late || level == 0) && level < ceiling && !m.held[engine] && (level > 0 || waited))
+    next = level + 1;
+  else if (!sampled && level > 1) next = level - 1;
+  else if (level == 0 && issued == 0 && waited && level < ceiling) next = 1;
+
+  if (m.climb_pending[engine] && sampled) {
+    if (!(inaccurate || (polluting && !accurate))) m.backoff[engine] = 0;
+    else if (m.backoff[engine] < BACKOFF_MAX) m.backoff[engine]++;
+  }
+  if (level == 0 && next == 1) m.climb_pending[engine] = 1;
+  else if (sampled) m.climb_pending[engine] = 0;
+  if (next < level) m.held[engine] = 1;
+  else if (sampled) m.held[engine] = 0;
+  m.level[engine] = next;
 }
 
 // An engine below the minimum samples keeps its counts into the next epoch
 static void epoch_end(void) {
   for (unsigned e = 0; e < APF_NUM_ENGINES; e++)
-    if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) m.level[e] = level_judge((int)e);
+    if (ENGINE_PRESENT(e) && engine_adaptive((int)e)) level_judge((int)e);
   counter_add(&m.epochs);
 
   uint32_t samples = APF_GET(m.fbctl, APF_FBCTL_MIN_SAMPLES);
