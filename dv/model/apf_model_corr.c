@@ -6,15 +6,19 @@
 #define SLOTS_FAR 3   // read set(M), read set(P), write set(P)
 #define SLOTS_SKIPPED 1
 
-#define CORR_TAG_LOW 11
-#define CORR_TAG_MASK 0x1FFFFFu  // line bits 31:11
+#define CORR_MULTIPLIER 0x3BFBA091u
+#define CORR_INDEX_LOW 21
+#define CORR_TAG_MASK 0x1FFFFFu
 
-uint32_t corr_index(uint64_t line) { return (uint32_t)(line % CORR_MODULUS); }
+// Odd, so the product of the line's low 32 bits takes every value once
+static uint32_t corr_product(uint64_t line) { return (uint32_t)line * CORR_MULTIPLIER; }
 
-// A reduced table keeps the low bits of the full index
+uint32_t corr_index(uint64_t line) { return corr_product(line) >> CORR_INDEX_LOW; }
+
+// A reduced table keeps the low bits of the index
 uint32_t corr_set(uint64_t line) { return corr_index(line) % CORR_SETS; }
 
-uint32_t corr_tag(uint64_t line) { return (uint32_t)((line >> CORR_TAG_LOW) & CORR_TAG_MASK); }
+uint32_t corr_tag(uint64_t line) { return corr_product(line) & CORR_TAG_MASK; }
 
 // The valid way with the line's tag, way 0 first
 static int corr_find(const successor_set_t *set, uint64_t line) {

@@ -69,7 +69,6 @@
 #define SPATIAL_SWEEP_CYCLES PATTERN_ENTRIES  // one entry a cycle
 #define CORR_WAYS 2
 #define CORR_SETS (CORR_ENTRIES / CORR_WAYS)
-#define CORR_MODULUS 2047u  // set 2047 of the full table is never used
 #define CORR_SWEEP_CYCLES CORR_SETS  // one set a cycle
 
 _Static_assert((1 << STRIDE_SET_BITS) == STRIDE_SETS && STRIDE_SETS <= 32, "stride sets");

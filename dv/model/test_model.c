@@ -1694,12 +1694,17 @@ static void corr_forget(void) {
   for (int i = 0; i < 32; i++) touch(PC_Q, next++, 0);
 }
 
-// Lines with the same index. A step of 2,047 lines changes the tag when the
-// line is not the first of its 2,048-line block, and a step of 2,047 << 32
-// keeps line bits 31:0 and so the tag.
-static uint64_t corr_conflict(uint64_t line, int step) { return line + (uint64_t)step * CORR_MODULUS; }
+// Lines of one set. Flipping low bits of the product changes the tag alone,
+// and the inverse of the multiplier gives back the line. Lines 2^32 apart have
+// one product, so they are one line to the table.
+#define CORR_INVERSE 0x621C2071u  // 0x3BFBA091 * 0x621C2071 = 1 modulo 2^32
 
-static uint64_t corr_alias(uint64_t line) { return line + ((uint64_t)CORR_MODULUS << 32); }
+static uint64_t corr_conflict(uint64_t line, int step) {
+  uint32_t product = (uint32_t)line * 0x3BFBA091u ^ (uint32_t)step;
+  return (line & ~0xFFFFFFFFull) | (uint32_t)(product * CORR_INVERSE);
+}
+
+static uint64_t corr_alias(uint64_t line) { return line + (1ull << 32); }
 
 static void test_corr_distance(void) {
   // Distance 1: A, B, C, then A predicts B
@@ -1771,14 +1776,6 @@ static int corr_distinct(const uint64_t *lines, int count) {
   return distinct;
 }
 
-// End-around-carry sum of the 11-bit chunks, with 2,047 read as 0
-static uint32_t corr_fold(uint64_t line) {
-  uint64_t sum = 0;
-  for (int low = 0; low < 46; low += 11) sum += (line >> low) & 0x7FF;
-  while (sum > 0x7FF) sum = (sum & 0x7FF) + (sum >> 11);
-  return sum == 0x7FF ? 0 : (uint32_t)sum;
-}
-
 static uint64_t corr_random(uint64_t *state) {
   *state ^= *state << 13;
   *state ^= *state >> 7;
@@ -1786,60 +1783,52 @@ static uint64_t corr_random(uint64_t *state) {
   return *state;
 }
 
+// The most lines that one set receives
+static int corr_crowding(const uint64_t *lines, int count) {
+  static int in_set[2048];
+  int most = 0;
+  for (int i = 0; i < 2048; i++) in_set[i] = 0;
+  for (int i = 0; i < count; i++) {
+    int n = ++in_set[corr_set(lines[i])];
+    if (n > most) most = n;
+  }
+  return most;
+}
+
 static void test_corr_index(void) {
   static uint64_t lines[2048];
-  expect_value(corr_index(2046), 2046, "corr index: line 2046 takes the last used set");
-  expect_value(corr_index(2047), 0, "corr index: line 2047 wraps to set 0");
-  expect_value(corr_index(2048), 1, "corr index: line 2048 takes set 1");
-  expect_value(corr_index(0x600123), 0x600123 % 2047, "corr index: remainder of 0x600123");
-  expect_value(corr_tag(0x600123), 0xC00, "corr index: tag is line bits 31:11");
-  expect_value(corr_tag((0x5ull << 32) | 0xFFFFF923ull), 0x1FFFFF, "corr index: tag stops at bit 31");
-  expect_value(corr_set(0x600123), (0x600123 % 2047) % CORR_SETS, "corr index: the set takes the low index bits");
-  expect_value(corr_set(2047 + 5), corr_set(5), "corr index: sets repeat every 2,047 lines");
-
-  uint64_t state = 0x2545F4914F6CDD1Dull;
-  int folded = 1;
-  for (int i = 0; i < 100000; i++) {
-    uint64_t line = corr_random(&state) & LINE_MASK;
-    if (corr_index(line) != corr_fold(line)) folded = 0;
-  }
-  expect(folded, "corr index: the remainder is the end-around sum of 11-bit chunks");
-
-  // Lines that are one line
-  uint64_t block = 0x1234ull << 11;
-  expect_value(corr_index(block + 2047), corr_index(block), "corr index: lines 0 and 2,047 of a block share the set");
-  expect_value(corr_tag(block + 2047), corr_tag(block), "corr index: and the tag");
-  expect_value(corr_index(corr_alias(0x600123)), corr_index(0x600123), "corr index: bits 45:32 alias the set");
+  expect_value(0x3BFBA091ull * CORR_INVERSE % (1ull << 32), 1, "corr index: the inverse of the multiplier");
+  expect_value(corr_index(0x600123), ((0x600123ull * 0x3BFBA091ull) >> 21) & 0x7FF, "corr index: product bits 31:21");
+  expect_value(corr_tag(0x600123), (0x600123ull * 0x3BFBA091ull) & 0x1FFFFF, "corr index: tag is product bits 20:0");
+  expect_value(corr_index(1), 0x3BFBA091u >> 21, "corr index: line 1");
+  expect_value(corr_set(0x600123), corr_index(0x600123) % CORR_SETS, "corr index: the set takes the low index bits");
+  expect_value(corr_index(corr_alias(0x600123)), corr_index(0x600123), "corr index: bits 45:32 keep the set");
   expect_value(corr_tag(corr_alias(0x600123)), corr_tag(0x600123), "corr index: bits 45:32 keep the tag");
-  expect(corr_tag(corr_conflict(0x600123, 1)) != corr_tag(0x600123), "corr index: 2,047 lines on changes the tag");
+  uint64_t other = corr_conflict(0x600123, 1);
+  expect(corr_index(other) == corr_index(0x600123) && corr_tag(other) != corr_tag(0x600123) && other != 0x600123,
+         "corr index: a flipped tag bit gives another line of the set");
 
-  if (!FULL_SIZES) {
-    expect_value(corr_set(0x600123 + 32), corr_set(0x600123), "corr index: lines 32 apart share one of 32 sets");
-    return;
-  }
+  if (!FULL_SIZES) return;
 
-  // Runs of 2,047 lines at power-of-two pitches take every set but 2047,
-  // and the pitches of 23 and 89 lines reach 89 and 23 sets
-  int spread = 1;
-  for (int shift = 0; shift <= 34; shift++) {
-    uint64_t base = corr_random(&state) & ((1ull << 40) - 1);
-    for (int k = 0; k < 2047; k++) lines[k] = (base + ((uint64_t)k << shift)) & LINE_MASK;
-    if (corr_distinct(lines, 2047) != 2047) spread = 0;
-  }
-  expect(spread, "corr index: 2,047 lines a power of two apart take 2,047 sets");
-  for (int k = 0; k < 2047; k++) lines[k] = 0x500000 + 23 * (uint64_t)k;
-  expect_value((uint64_t)corr_distinct(lines, 2047), 89, "corr index: a pitch of 23 lines reaches 89 sets");
-  for (int k = 0; k < 2047; k++) lines[k] = 0x500000 + 89 * (uint64_t)k;
-  expect_value((uint64_t)corr_distinct(lines, 2047), 23, "corr index: a pitch of 89 lines reaches 23 sets");
+  // The product takes every value once, so 2,048 lines whose products differ
+  // only in bits 31:21 take every set
+  for (int k = 0; k < 2048; k++) lines[k] = (uint32_t)(((uint32_t)k << 21 | 0x1234u) * CORR_INVERSE);
+  expect_value((uint64_t)corr_distinct(lines, 2048), 2048, "corr index: every set is used");
 
-  // Line 2,048 a + b is a + b sets on, so a grid of 32 rows 128 KiB apart and
-  // 64 lines a row, the layout of the set-conflicting list walk, takes 95 sets
+  // Runs of 2,048 lines at a pitch of 2^k lines never put three in one set
+  uint64_t state = 0x2545F4914F6CDD1Dull;
+  int crowded = 0;
+  for (int shift = 0; shift <= 11; shift++)
+    for (int start = 0; start < 30; start++) {
+      uint64_t base = corr_random(&state) & LINE_MASK;
+      for (int k = 0; k < 2048; k++) lines[k] = (base + ((uint64_t)k << shift)) & LINE_MASK;
+      if (corr_crowding(lines, 2048) > 2) crowded++;
+    }
+  expect_value((uint64_t)crowded, 0, "corr index: runs of 2,048 lines at pitches up to 2^11 fit two ways");
+
+  // The set-conflicting list walk, 32 rows 128 KiB apart of 64 lines each
   for (int k = 0; k < 2048; k++) lines[k] = 0x2004000 + 2048 * (uint64_t)(k % 32) + (uint64_t)(k / 32);
-  expect_value((uint64_t)corr_distinct(lines, 2048), 95, "corr index: a 32 x 64 grid at 128 KiB takes 95 sets");
-  int unused = 1;
-  for (int i = 0; i < 100000; i++)
-    if (corr_set(corr_random(&state) & LINE_MASK) == 2047) unused = 0;
-  expect(unused, "corr index: set 2047 is never used");
+  expect(corr_crowding(lines, 2048) <= 2, "corr index: the grid of the list walk fits two ways");
 }
 
 // The way of the line's set that holds its tag
@@ -1937,31 +1926,24 @@ static void test_corr_near_write(void) {
   expect(corr_way(b) != NULL && corr_way(b)->succ0 == c, "corr near write: B is written beside A");
 }
 
-// Lines 2,046 and 2,047 of a block fall in the last set and in set 0. Lines
-// 0 and 2,047 of one block are one line to the table.
+// Lines 2^32 apart hit on each other's entry
 static void test_corr_wrap(void) {
-  uint64_t block = 0x40ull << 11;
-  uint64_t last = block + 2046, wrapped = block + 2047, first = block, next = CORR_BASE + 0x900;
-  expect_value(corr_index(last), corr_index(block) == 0 ? 2046 : corr_index(block) - 1, "corr wrap: line 2,046 of the block");
+  uint64_t first = CORR_BASE + 0x30, far = corr_alias(first), next = CORR_BASE + 0x900;
   start_after_sweep(CORR_ONLY, 1);
   corr_row(0x10201);
-  touch(PC_P, last, 1);
-  touch(PC_P, next, 1);
   touch(PC_P, first, 1);
-  touch(PC_P, next + 1, 1);
+  touch(PC_P, next, 1);
   idle(10);
-  expect(corr_way(last) != NULL && corr_way(last)->succ0 == next, "corr wrap: line 2,046 keeps its successor");
-  expect(corr_way(first) != NULL && corr_way(first)->succ0 == next + 1, "corr wrap: line 0 keeps its successor");
+  expect(corr_way(first) != NULL && corr_way(first)->succ0 == next, "corr wrap: the line keeps its successor");
   corr_forget();
-  touch(PC_P, wrapped, 1);
+  touch(PC_P, far, 1);
   idle(CORR_WAIT);
-  expect_value((uint64_t)outstanding(), 1, "corr wrap: line 2,047 hits on line 0");
-  expect(issue_from(next + 1, 3, 1) == 0, "corr wrap: with line 0's successor");
+  expect_value((uint64_t)outstanding(), 1, "corr wrap: a line 2^32 lines on hits");
+  expect(issue_from(next, 3, 1) == 0, "corr wrap: with the first line's successor");
 }
 
 // A 2,048-node list in the lines from 0x1FC00 to 0x203FF (byte addresses
-// 0x7F0000 to 0x80FFFF) keeps every node, its first and last node sharing a
-// set in two ways
+// 0x7F0000 to 0x80FFFF) keeps every node, at most two of them in a set
 static void test_corr_straddle(void) {
   static uint64_t nodes[2048];
   uint64_t state = 0x9E3779B97F4A7C15ull;
@@ -1972,7 +1954,7 @@ static void test_corr_straddle(void) {
     nodes[i] = nodes[j];
     nodes[j] = swap;
   }
-  expect_value((uint64_t)corr_distinct(nodes, 2048), 2047, "corr straddle: 2,048 lines take 2,047 sets");
+  expect(corr_crowding(nodes, 2048) <= 2, "corr straddle: at most two nodes in a set");
   start_after_sweep(CORR_ONLY, 1);
   corr_row(0x10201);
   for (int i = 0; i < 2048; i++) {
