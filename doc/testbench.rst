@@ -304,9 +304,9 @@ A spatial pattern is stored only when its generation is replaced, and it is repl
 a second generation of the same trigger has shared a line with it besides the trigger. The
 spatial tests therefore learn each footprint twice, and allocate 63 or more fresh regions after
 each generation, before they replay it. The correlation tests walk chains of lines 128 KiB
-apart, which share one L2 set and therefore miss on every pass. Because 2,048 is 1 modulo
-2,047, such a chain takes consecutive successor sets. Lines of one set are built by adding
-2,047 to line bits 31:11 (another tag) or to bits 45:32 (the same tag).
+apart, which share one L2 set and therefore miss on every pass. Another line of a successor
+set is built from the product of the index hash, with some tag bits flipped, times the inverse
+of the multiplier, and a line 2^32 lines on has the same set and tag.
 
 .. list-table::
    :header-rows: 1
@@ -347,8 +347,8 @@ apart, which share one L2 set and therefore miss on every pass. Because 2,048 is
      - Static and adaptive epochs of 1,024 accesses, levels 2, 1, 1, 0, 0 and 1 through probes
        whose successors are never used and a walk whose successors are
    * - ``corr_column_walk``
-     - 2,048 rows 64 KiB apart walked four times at a static distance of 16. The rows take
-       2,047 successor sets, and every row must be proposed once in each later pass. The
+     - 2,048 rows 64 KiB apart walked four times at a static distance of 16. At most two rows
+       share a successor set, and every row must be proposed once in each later pass. The
        later-pass coverage is printed without a target
 
 Table sweep tests

@@ -1,8 +1,8 @@
 // A column of 2,048 rows 64 KiB apart, walked four times with the correlation engine alone at a
-// static distance of 16. The rows lie 1,024 lines apart, so they take 2,047 successor sets, the
-// first and the last row sharing one in its two ways. Every row is then proposed once in each
-// pass after the first, the first 16 rows of a pass by the last 16 of the pass before. The
-// rows fall in two L2 sets, so every pass misses without prefetching.
+// static distance of 16. The rows lie 1,024 lines apart, and such a run puts at most two rows in
+// a successor set. Every row is then proposed once in each pass after the first, the first 16
+// rows of a pass by the last 16 of the pass before. The rows fall in two L2 sets, so every pass
+// misses without prefetching.
 task automatic corr_column_run(input string name, input bit enabled, input int rows,
                                input int passes, output longint issued[logic [LineW-1:0]],
                                output longint misses, output longint hits);

@@ -196,7 +196,8 @@ endtask
 
 // CORRELATION REFERENCE
 // The successor table and history of the specification, fed with the accesses the engine takes.
-localparam int CorrModulus = 2047;
+localparam logic [31:0] CorrMultiplier = 32'h3BFB_A091;
+localparam logic [31:0] CorrInverse = 32'h621C_2071;  // CorrMultiplier * CorrInverse = 1
 
 typedef struct {
   bit               valid;
@@ -215,12 +216,26 @@ corr_set_t             corr_table  [int];
 logic      [LineW-1:0] corr_history[$];  // newest first
 logic      [LineW-1:0] corr_recent [$];  // recent-issue filter, oldest first
 
+function automatic logic [31:0] corr_product(input logic [LineW-1:0] line);
+  return line[31:0] * CorrMultiplier;
+endfunction
+
 function automatic int corr_index(input logic [LineW-1:0] line);
-  return int'(64'(line) % 64'(CorrModulus));
+  logic [31:0] product = corr_product(line);
+  return int'(product[31:21]);
 endfunction
 
 function automatic logic [20:0] corr_tag(input logic [LineW-1:0] line);
-  return line[31:11];
+  logic [31:0] product = corr_product(line);
+  return product[20:0];
+endfunction
+
+// Another line of the same set, whose product differs in the tag bits of flip
+function automatic logic [LineW-1:0] corr_conflict(input logic [LineW-1:0] line,
+                                                   input logic [20:0] flip);
+  logic [31:0] product = corr_product(line) ^ 32'(flip);
+  logic [31:0] low = product * CorrInverse;
+  return {line[LineW-1:32], low};
 endfunction
 
 // A reduced table keeps the low bits of the index

@@ -35,11 +35,14 @@ task automatic evicted_check_tokens(input string where);
               ));
 endtask
 
-// Lines 2,047 apart share a successor set, and a step that is not a multiple of 2,048 lines
-// also changes the tag and the L2 set. The two aliases of a loop line take steps of their own,
-// so they fall in other L2 sets than any loop line or other alias.
+// Another line of the loop line's successor set, with another tag and in another L2 set. Each
+// step flips other tag bits of the product, so the aliases of the loop differ.
 function automatic logic [LineW-1:0] evicted_alias(input logic [LineW-1:0] line, input int step);
-  return line + LineW'(step) * LineW'(CorrModulus);
+  for (int flip = step; flip < 1 << 21; flip += 128) begin
+    logic [LineW-1:0] alias_line = corr_conflict(line, 21'(flip));
+    if (alias_line[10:0] != line[10:0]) return alias_line;
+  end
+  return line;
 endfunction
 
 task automatic evicted_train(input int engine, input int step, input logic [PaW-1:0] base,

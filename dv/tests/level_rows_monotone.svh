@@ -55,11 +55,11 @@ endtask
 // is. The trigger phase then walks the trigger lines alone. All lines sit in one L2 set, so
 // every access misses, and each has a successor set of its own.
 task automatic rows_corr_lines(input int count, output logic [LineW-1:0] lines[$]);
-  bit set_taken[longint];
+  bit set_taken[int];
   lines.delete();
   while (lines.size() < count) begin
     logic [LineW-1:0] line = LineW'((longint'(rng.range(16, (1 << 17) - 1)) << 11) | 11'h2A7);
-    longint set = longint'(line) % 2047;
+    int set = corr_slot(line);
     if (set_taken.exists(set)) continue;
     set_taken[set] = 1;
     lines.push_back(line);
