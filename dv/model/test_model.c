@@ -1818,13 +1818,15 @@ static void test_corr_index(void) {
   // Runs of 2,048 lines at a pitch of 2^k lines never put three in one set
   uint64_t state = 0x2545F4914F6CDD1Dull;
   int crowded = 0;
-  for (int shift = 0; shift <= 11; shift++)
+  for (int shift = 0; shift <= 15; shift++)
     for (int start = 0; start < 30; start++) {
       uint64_t base = corr_random(&state) & LINE_MASK;
       for (int k = 0; k < 2048; k++) lines[k] = (base + ((uint64_t)k << shift)) & LINE_MASK;
       if (corr_crowding(lines, 2048) > 2) crowded++;
     }
-  expect_value((uint64_t)crowded, 0, "corr index: runs of 2,048 lines at pitches up to 2^11 fit two ways");
+  expect_value((uint64_t)crowded, 0, "corr index: runs of 2,048 lines at pitches up to 2^15 fit two ways");
+  for (int k = 0; k < 2048; k++) lines[k] = 0x1FC00 + (uint64_t)k;
+  expect_value((uint64_t)corr_distinct(lines, 2048), 1430, "corr index: 2,048 consecutive lines use 1,430 sets");
 
   // The set-conflicting list walk, 32 rows 128 KiB apart of 64 lines each
   for (int k = 0; k < 2048; k++) lines[k] = 0x2004000 + 2048 * (uint64_t)(k % 32) + (uint64_t)(k / 32);
