@@ -323,9 +323,12 @@ Two further changes got the same review, from the requirements and the changed
 specification only. The level rules gained a decay to level 1 for an engine
 without samples, a hold after a fall and a backoff on climbs from level 0, with
 a level-0 shift of 4 and a one-successor level 1 for the correlation engine at
-reset. The successor table became 2,048 sets of two ways indexed by the line
-modulo 2047. The first draft of both had the faults below, and the
-specification was changed for each before the RTL was written against it.
+reset. The successor table became 2,048 sets of two ways, first indexed by the
+line modulo 2047. The first draft of both had the faults N-14 to N-21, and the
+specification was changed for each. The list-walk test then showed that the
+modulo-2047 index folds power-of-two grids (N-22), so the index became a
+multiplicative hash, which got its own review (N-23 to N-29). N-16 to N-18
+applied to the modulo-2047 index only.
 
 .. list-table::
    :header-rows: 1
@@ -400,3 +403,64 @@ specification was changed for each before the RTL was written against it.
      - The backoff changes at the first sampled judgement after the climb,
        and grows only when that judgement is inaccurate or polluting.
      - Model self-test
+   * - N-22
+     - The list of ``perf_list_walk`` puts node k at line 2,048 (k mod 32) +
+       k / 32. Because 2,048 is 1 modulo 2047, its 2,048 nodes fall on 95
+       sets, and the second pass covers 5%. A pool straddling 8 MiB copied
+       2^18 lines apart lands on 312 sets (2%).
+     - high
+     - The index is the top 11 bits of the low 32 line bits times the odd
+       constant 0x3BFBA091, and the tag is the low 21 bits of the product.
+     - ``perf_list_walk``, ``rev_corr_straddle``, ``unit-corr``
+   * - N-23
+     - Lists of packed 272-byte nodes (a 256-byte payload and a 16-byte
+       header) are 17 lines apart at four offsets, and that pitch puts up to
+       six lines in a set. The second pass covers 41%. Of the node sizes from
+       16 to 4,096 bytes in steps of 8, 69 of 511 fall below 50%.
+     - medium
+     - Stated, with the worst sizes. Another multiplier halves the count at
+       best. A skewed table, with its own hash for each way, would remove
+       most of these and is not built.
+     - Specification text
+   * - N-24
+     - 2,048 consecutive lines use 1,430 sets, 618 of them twice, so further
+       lines meet full sets sooner than random lines. Two pools of 1,024
+       consecutive nodes on two random 2 MiB pages fall below 50% in 22% of
+       placements.
+     - medium
+     - Stated.
+     - Specification text
+   * - N-25
+     - The run property was sampled at 30 starts, and its reason was not
+       given. The sets of a run are one pattern for every start, because
+       ``y(L + d) = y(L) + d x 0x3BFBA091``, so it holds for every start up
+       to a pitch of 2^15 lines and fails from 2^16 to 2^19.
+     - low
+     - Stated for every start, with the losses from 2^16 to 2^19.
+     - Specification text
+   * - N-26
+     - The grid figures counted grids whose lines coincide. Over grids of
+       2,048 distinct lines the median is 97% and the tenth percentile 77%.
+     - low
+     - Restated over distinct grids.
+     - Specification text
+   * - N-27
+     - Reduced build. The set bits ``y[25:21]`` are low product bits, and 16
+       consecutive lines use about 3 of the 32 sets.
+     - low
+     - Stated as a limit of the reduced build, which only runs the smoke
+       list.
+     - Reduced configuration text
+   * - N-28
+     - Two lines 256 GiB apart share one entry. At levels 0 and 1, walked
+       alternately, they replace each other's ``succ0`` and lose every
+       prediction.
+     - low
+     - Stated.
+     - Specification text
+   * - N-29
+     - The text did not give the multiplier's digits or that each term is
+       taken modulo 2^32, which a reference model of the shifted sum needs.
+     - low
+     - The digits and the truncation are stated.
+     - ``unit-corr`` (hash against a plain multiply)

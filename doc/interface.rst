@@ -470,26 +470,42 @@ The multiplier is odd, so ``y`` takes every value once as ``L[31:0]`` does,
 every set is used, and two lines have equal index and tag only when their
 bits 31:0 are equal. Lines a multiple of 2^32 lines (256 GiB) apart are
 therefore treated as one line. The multiplier has eight canonical signed
-digits, so the product is a sum of eight shifted copies of ``L[31:0]``, some
-of them subtracted, which the hardware adds in the exit stage.
+digits (2^30 - 2^26 - 2^18 - 2^15 + 2^13 + 2^7 + 2^4 + 1), so the product is a
+sum of eight copies of ``L[31:0]`` shifted left by those exponents, the four
+negative ones subtracted, every term and the sum taken modulo 2^32. The
+hardware adds them in the exit stage.
 
 The carries of the product mix the line bits, so the index is not linear over
 GF(2), and a run that straddles a power-of-two boundary is treated like any
-other run. We checked the multiplier on these address sets:
+other run. Because ``y(L + d) = y(L) + d x 0x3BFBA091`` modulo 2^32, the sets of
+a run are the same pattern wherever the run starts, and we computed these
+properties for every start:
 
-* A run of up to 2,048 lines at a pitch of 2^k lines, k from 0 to 11, from
-  any of 30 random starts for each ``k``, never puts three lines in one set,
-  so a walk over such a run keeps every line.
-* Two-level grids of 2,048 lines (``a`` lines ``2^i`` apart at each of
-  ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
-  and ``j`` from 0 to 20) were walked twice in random order. The median grid
-  keeps 99.9% of its lines on the second pass, nine in ten keep 84% or more,
-  and the worst (64 lines 2^14 apart at heads 2^7 apart) keeps 27%.
+* A run of up to 2,048 lines at a pitch of 2^k lines, k from 0 to 15, never
+  puts three lines in one set, so a walk over it keeps every line. At pitches
+  of 2^16 to 2^19 lines (4 to 32 MiB) the worst starts keep 82%, 33%, 17% and
+  8% of a repeated walk.
+* 2,048 consecutive lines use 1,430 sets, 618 of them twice, so lines added to
+  such a run meet full sets sooner than random lines do.
+* Two-level grids of 2,048 distinct lines (``a`` lines ``2^i`` apart at each
+  of ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
+  and ``j`` from 0 to 20), walked twice in random order, keep a median of 97%
+  of their lines on the second pass, nine in ten keep 77% or more, and the
+  worst (64 lines 2^14 apart at heads 2^7 apart, 64 MiB in all) keeps 27%.
 * Lines at random addresses fill the sets as random keys do. About 10% of
   2,048 such lines find their set full when they are inserted, and because the
   ways of a set are replaced in training order, every line of a set that three
   or more lines share misses on every pass of a repeated walk. That is about
   26% of the lines, so such a list gets about 74% of its second pass covered.
+* Lists of equal-sized nodes packed one after another (a node size of ``s``
+  bytes puts successive nodes ``s / 64`` lines apart) fall below 50% on the
+  second pass for 69 of the 511 sizes from 16 to 4,096 bytes in steps of 8,
+  among them 272 bytes (41%), 544 bytes (18%), 1,088 bytes (9%) and 4,032
+  bytes (2%), because those pitches put up to six lines in one set.
+
+Two lines whose bits 31:0 are equal share one entry. At levels 0 and 1, where
+only ``succ0`` is proposed, two such lines walked alternately keep replacing
+each other's successor and lose every prediction.
 
 An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
 ``succ1`` with its own valid bit (the previous different successor). A set
@@ -906,10 +922,12 @@ table widens its tag to keep the dropped index bits:
 The pattern history and successor tables keep their full-size tags, so the
 index bits that a reduced build drops are in neither index nor tag. Lines
 whose full indices differ only in those bits share an entry and hit on each
-other's tag (lines whose ``y`` differs only in bits 31:26 share a successor
-entry, and PCs
+other's tag (lines whose bits 25:0 are equal share a successor entry, because
+``y[25:0]`` depends only on them, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
-yields a wrong candidate and nothing else.
+yields a wrong candidate and nothing else. The reduced successor sets come
+from low product bits, which mix less than the top ones, so 16 consecutive
+lines use only about 3 of the 32 sets.
 
 The pollution filter of 256 bits fills much sooner than the full filter. At
 the reset clear interval it is nearly full before it is cleared, so the reset
