@@ -44,7 +44,6 @@ module apf_corr
   localparam int unsigned FillW = $clog2(History + 1);
   localparam int unsigned FillCompareW = (FillW > DistW) ? FillW : DistW;
   localparam int unsigned SampleW = (1 << SampleShiftW) - 1;
-  localparam int unsigned TagLow = CorrHashW;
 
   if (Entries < 4 || Entries > 4096 || (Entries & (Entries - 1)) != 0) begin : g_bad_entries
     $error("apf_corr needs a power-of-two CorrEntries from 4 to 4096");
@@ -54,6 +53,9 @@ module apf_corr
   end
   if (History < 2 || (History & (History - 1)) != 0) begin : g_bad_history
     $error("apf_corr needs a power-of-two CorrHistory of at least 2");
+  end
+  if (CorrDigitSum != CorrMultiplier) begin : g_bad_digits
+    $error("apf_corr hash digits do not sum to CorrMultiplier");
   end
 
   // TYPES
@@ -94,8 +96,11 @@ module apf_corr
   } work_t;
 
   // FUNCTIONS
+  // A reduced table keeps the low index bits and the full tag
   function automatic key_t key_of(input logic [LineW-1:0] line);
-    return '{index: IndexW'(corr_hash(line)), tag: line[TagLow+CorrTagW-1:TagLow]};
+    logic [CorrProductW-1:0] hash;
+    hash = corr_hash(line);
+    return '{index: IndexW'(hash[CorrProductW-1:CorrTagW]), tag: hash[CorrTagW-1:0]};
   endfunction
 
   function automatic logic [CorrWays-1:0] way_hits(input entry_t [CorrWays-1:0] ways,
@@ -530,13 +535,19 @@ module apf_corr
                    !(|{held_q.way[0].valid, held_q.way[1].valid})
                    || held_q.way[held_q.mru].valid);
 
-  // The full-size table never uses its last set, which the index cannot reach.
-  if (Sets == (1 << CorrHashW)) begin : g_last_set
-    a_last_set_unused :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     apply |-> (work_s0.access.key.index != '1)
-                     && (!work_s0.train || (work_s0.past.index != '1)));
-  end
+  // The digit tree against a plain multiply
+  logic [CorrProductW-1:0] product;
+  key_t product_key;
+
+  assign product = work_s0.access.line[CorrProductW-1:0] * CorrMultiplier;
+  assign product_key = '{
+          index: IndexW'(product[CorrProductW-1:CorrTagW]),
+          tag: product[CorrTagW-1:0]
+      };
+
+  a_key_is_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   intake_valid_i |-> work_s0.access.key == product_key);
 
   a_one_prediction :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

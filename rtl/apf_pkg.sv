@@ -57,9 +57,10 @@ package apf_pkg;
   localparam int unsigned RegionLines = 32;  // 2 KiB spatial regions
   localparam int unsigned RegionOffW = 5;
   localparam int unsigned PatternTagW = 5;
-  localparam int unsigned CorrTagW = 21;  // line bits 31:11
-  localparam int unsigned CorrHashW = 11;  // line modulo 2^11 - 1
-  localparam int unsigned CorrChunks = (LineW + CorrHashW - 1) / CorrHashW;
+  localparam int unsigned CorrTagW = 21;  // hash bits 20:0
+  localparam int unsigned CorrHashW = 11;  // hash bits 31:21
+  localparam int unsigned CorrProductW = CorrHashW + CorrTagW;
+  localparam logic [CorrProductW-1:0] CorrMultiplier = 32'h3BFBA091;
   localparam int unsigned CorrWays = 2;
   localparam logic [ConfW-1:0] SpatialConf = 2'd2;
   localparam logic [ConfW-1:0] CorrConf = 2'd1;
@@ -321,30 +322,78 @@ package apf_pkg;
     return line[11:0] ^ line[23:12] ^ line[35:24] ^ {2'b00, line[45:36]};
   endfunction
 
-  // Correlation index: the line modulo 2047, from 2^11 = 1 modulo 2047. The 11-bit chunks are
-  // summed in a carry-save tree whose carries wrap around, then in one add whose carry wraps too.
-  function automatic logic [CorrHashW-1:0] corr_hash(input logic [LineW-1:0] line);
-    logic [CorrChunks-1:0][CorrHashW-1:0] chunk;
-    logic [CorrHashW-1:0] sum;
-    logic [CorrHashW-1:0] carry;
-    logic [CorrHashW:0] total;
-    logic [CorrHashW-1:0] folded;
-    chunk = (CorrChunks * CorrHashW)'(line);
+  // Canonical signed digits of CorrMultiplier, lowest first
+  localparam int unsigned CorrDigits = 8;
+  localparam int unsigned CorrShiftW = 5;
+  localparam logic [CorrDigits-1:0][CorrShiftW-1:0] CorrDigitShift = {
+    5'd30, 5'd26, 5'd18, 5'd15, 5'd13, 5'd7, 5'd4, 5'd0
+  };
+  localparam logic [CorrDigits-1:0] CorrDigitNegative = 8'b0111_0000;
+
+  function automatic logic [CorrProductW-1:0] corr_digit_sum();
+    logic [CorrProductW-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < CorrDigits; k++) begin
+      if (CorrDigitNegative[k]) sum = sum - (CorrProductW'(1) << CorrDigitShift[k]);
+      else sum = sum + (CorrProductW'(1) << CorrDigitShift[k]);
+    end
+    return sum;
+  endfunction
+
+  // Each subtracted copy enters inverted, and its missing 2^shift joins this constant operand
+  function automatic logic [CorrProductW-1:0] corr_negation();
+    logic [CorrProductW-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < CorrDigits; k++) begin
+      if (CorrDigitNegative[k]) sum = sum + (CorrProductW'(1) << CorrDigitShift[k]);
+    end
+    return sum;
+  endfunction
+
+  localparam logic [CorrProductW-1:0] CorrDigitSum = corr_digit_sum();
+  localparam logic [CorrProductW-1:0] CorrNegation = corr_negation();
+
+  typedef struct packed {
+    logic [CorrProductW-1:0] sum;
+    logic [CorrProductW-1:0] carry;
+  } carry_save_t;
+
+  function automatic carry_save_t carry_save(input logic [CorrProductW-1:0] a,
+                                             input logic [CorrProductW-1:0] b,
+                                             input logic [CorrProductW-1:0] c);
+    carry_save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // Line bits 31:0 times CorrMultiplier, modulo 2^32. The shifted copies and the negation constant
+  // meet in a four-level carry-save tree ahead of a single add, so no multiplier is built.
+  function automatic logic [CorrProductW-1:0] corr_hash(input logic [LineW-1:0] line);
+    logic [CorrProductW-1:0] low;
+    logic [CorrDigits:0][CorrProductW-1:0] operand;
+    carry_save_t [2:0] first;
+    carry_save_t [1:0] second;
+    carry_save_t third;
+    carry_save_t fourth;
+    low = line[CorrProductW-1:0];
+
+    // shifted copies
+    for (int k = 0; k < CorrDigits; k++) begin
+      operand[k] = (CorrDigitNegative[k] ? ~low : low) << CorrDigitShift[k];
+    end
+    operand[CorrDigits] = CorrNegation;
 
     // carry-save tree
-    sum   = chunk[0];
-    carry = chunk[1];
-    for (int k = 2; k < CorrChunks; k++) begin
-      logic [CorrHashW-1:0] majority;
-      majority = (sum & carry) | (sum & chunk[k]) | (carry & chunk[k]);
-      sum = sum ^ carry ^ chunk[k];
-      carry = {majority[CorrHashW-2:0], majority[CorrHashW-1]};
-    end
+    first[0] = carry_save(operand[0], operand[1], operand[2]);
+    first[1] = carry_save(operand[3], operand[4], operand[5]);
+    first[2] = carry_save(operand[6], operand[7], operand[8]);
+    second[0] = carry_save(first[0].sum, first[0].carry, first[1].sum);
+    second[1] = carry_save(first[1].carry, first[2].sum, first[2].carry);
+    third = carry_save(second[0].sum, second[0].carry, second[1].sum);
+    fourth = carry_save(third.sum, third.carry, second[1].carry);
 
-    // end-around add
-    total  = {1'b0, sum} + {1'b0, carry};
-    folded = total[CorrHashW] ? total[CorrHashW-1:0] + 1'b1 : total[CorrHashW-1:0];
-    return (&folded) ? '0 : folded;
+    return fourth.sum + fourth.carry;
   endfunction
 
   function automatic logic [LineW-1:0] line_of(input logic [PaW-1:0] addr);

@@ -6,9 +6,9 @@ module apf_corr_tb;
   localparam int unsigned Sets = DefaultCfg.CorrEntries / Ways;
   localparam int unsigned History = DefaultCfg.CorrHistory;
   localparam int unsigned BurstDepth = DefaultCfg.BurstDepth;
-  localparam longint unsigned Modulus = 2047;
-  localparam int unsigned TagLow = 11;
-  localparam int unsigned TagHigh = 31;
+  localparam logic [31:0] Multiplier = 32'h3BFBA091;
+  localparam int unsigned LastIndex = 2047;  // last set of the full-size index
+  localparam int unsigned SearchLimit = 1 << 20;  // lines tried for a set
   localparam int unsigned NearLatency = 3;  // exit to burst push at distance 1
   localparam int unsigned FarLatency = 4;
   localparam int unsigned DrainLimit = 1000;  // cycles, far above eight exits
@@ -122,12 +122,24 @@ module apf_corr_tb;
   int compared;
   int mismatches;
 
+  function automatic logic [31:0] hash_of(input logic [LineW-1:0] line);
+    return line[31:0] * Multiplier;
+  endfunction
+
+  function automatic int full_index(input logic [LineW-1:0] line);
+    logic [31:0] hash;
+    hash = hash_of(line);
+    return int'(hash[31:21]);
+  endfunction
+
   function automatic int index_of(input logic [LineW-1:0] line);
-    return int'((longint'(line) % Modulus) % Sets);
+    return full_index(line) % Sets;
   endfunction
 
   function automatic logic [20:0] tag_of(input logic [LineW-1:0] line);
-    return line[TagHigh:TagLow];
+    logic [31:0] hash;
+    hash = hash_of(line);
+    return hash[20:0];
   endfunction
 
   // Way of a set that holds the line, way 0 first, or -1
@@ -138,11 +150,17 @@ module apf_corr_tb;
     return -1;
   endfunction
 
-  // A line with the given index modulo 2047 and the given tag, bits 45:32 clear
-  function automatic logic [LineW-1:0] line_at(input int index, input logic [20:0] tag);
-    longint low;
-    low = (longint'(index) - (longint'(tag) % Modulus) + Modulus) % Modulus;
-    return {14'h0, tag, 11'(low)};
+  // First line after the given one with the given full-size index. Lines that differ in bits 31:0
+  // and share an index have different tags.
+  function automatic logic [LineW-1:0] line_in_set(input int index, input logic [LineW-1:0] after);
+    logic [LineW-1:0] line;
+    line = after;
+    for (int n = 0; n < SearchLimit; n++) begin
+      line = line + 1'b1;
+      if (full_index(line) == index) return line;
+    end
+    $fatal(1, "apf_corr_tb: no line in set %0d after %h", index, after);
+    return line;
   endfunction
 
   function automatic void model_reset();
@@ -461,24 +479,43 @@ module apf_corr_tb;
     end
   endtask
 
-  // Line modulo 2047 for building lines in a chosen set
-  function automatic int full_index(input logic [LineW-1:0] line);
-    return int'(longint'(line) % Modulus);
-  endfunction
-
   // Same index and tag, other bits 45:32
   function automatic logic [LineW-1:0] alias_of(input logic [LineW-1:0] line);
-    logic [LineW-1:0] step;
-    step = LineW'(Modulus) << 32;
-    return (line[LineW-1:32] < 14'(16384 - 2047)) ? line + step : line - step;
+    return {~line[LineW-1:32], line[31:0]};
+  endfunction
+
+  // Line with the given hash, from the inverse of the odd multiplier by Newton steps
+  function automatic logic [LineW-1:0] line_of_hash(input logic [31:0] hash);
+    logic [31:0] inverse;
+    inverse = Multiplier;
+    repeat (5) inverse = inverse * (32'd2 - Multiplier * inverse);
+    return LineW'(hash * inverse);
+  endfunction
+
+  // Lines from the first at the given pitch, one of them skipped whenever its set holds two
+  function automatic void straddle(input logic [LineW-1:0] first, input int pitch,
+                                   output logic [LineW-1:0] lines[$]);
+    int taken[Sets];
+    logic [LineW-1:0] line;
+    lines.delete();
+    foreach (taken[i]) taken[i] = 0;
+    line = first;
+    while (lines.size() < Sets) begin
+      if (taken[index_of(line)] < Ways) begin
+        taken[index_of(line)]++;
+        lines.push_back(line);
+      end
+      line = line + LineW'(pitch);
+    end
   endfunction
 
   // TESTS
+  // Five lines in five sets of the reduced table as well
   localparam logic [LineW-1:0] A = 46'h0123_4567_8;
   localparam logic [LineW-1:0] B = 46'h0222_0000_1;
-  localparam logic [LineW-1:0] C = 46'h0333_1111_2;
-  localparam logic [LineW-1:0] D = 46'h0444_2222_3;
-  localparam logic [LineW-1:0] E = 46'h0555_3333_4;
+  localparam logic [LineW-1:0] C = 46'h0333_1111_9;
+  localparam logic [LineW-1:0] D = 46'h0444_2223_1;
+  localparam logic [LineW-1:0] E = 46'h0555_3334_A;
   localparam logic [LineW-1:0] Boundary8M = 46'h2_0000;  // first line past 8 MiB
 
   initial begin
@@ -492,6 +529,7 @@ module apf_corr_tb;
     int seed;
     int run;
     int hash_errors;
+    int distinct[$];
 
     passed = 0;
     failed = 0;
@@ -508,36 +546,43 @@ module apf_corr_tb;
     cand_ready = 1'b1;
     level = '0;
 
-    // The package's index function against the remainder, on the chunk edges and random lines
-    $display("apf_corr_tb: index modulo 2047");
+    // The package's hash against a plain multiply, on edge values and random lines
+    $display("apf_corr_tb: multiplicative hash");
     hash_errors = 0;
-    for (int n = 0; n < 20000; n++) begin
+    for (int n = 0; n < 20000 + 16; n++) begin
       case (n)
         0: probe = '0;
-        1: probe = 46'd2046;
-        2: probe = 46'd2047;
-        3: probe = 46'd2048;
-        4: probe = 46'd4094;
-        5: probe = {2'b00, {44{1'b1}}};  // four chunks of 2047
-        6: probe = '1;
-        7: probe = {2'b11, 44'h0};
-        8: probe = 46'h7FF_FFDF_FBFE;
-        default: begin
-          probe = LineW'({$urandom, $urandom});
-          if (n % 4 == 0) probe = probe | 46'h3FF_BFF7_FEFF;  // chunks near 2047
-        end
+        1: probe = 46'd1;
+        2: probe = '1;
+        3: probe = 46'hFFFF_FFFF;
+        4: probe = 46'h8000_0000;
+        5: probe = {14'h3FFF, 32'h0};
+        6: probe = 46'h5555_5555;
+        7: probe = 46'hAAAA_AAAA;
+        8: probe = LineW'(Multiplier);
+        9: probe = line_of_hash(32'd1);
+        10: probe = line_of_hash(32'hFFFF_FFFF);
+        11: probe = line_of_hash(32'h8000_0000);
+        12: probe = line_of_hash(32'h001F_FFFF);  // set 0, tag all ones
+        13: probe = line_of_hash(32'hFFE0_0000);  // last set, tag 0
+        14: probe = line_of_hash(32'h0020_0000);
+        15: probe = Boundary8M;
+        default: probe = LineW'({$urandom, $urandom});
       endcase
-      if (int'(corr_hash(probe)) != full_index(probe)) begin
+      if (corr_hash(probe) != hash_of(probe)) begin
         hash_errors++;
         if (hash_errors <= 10) begin
-          $display("  index of %h is %0d, expected %0d", probe, corr_hash(probe), full_index(probe
-                   ));
+          $display("  hash of %h is %h, expected %h", probe, corr_hash(probe), hash_of(probe));
         end
       end
     end
-    check("index is the line modulo 2047", hash_errors == 0);
-    check("lines 0 and 2047 share set and tag", (full_index(46'd0) == full_index(46'd2047
-          )) && (tag_of(46'd0) == tag_of(46'd2047)));
+    check("hash is the low 32 line bits times the multiplier", hash_errors == 0);
+    check("the inverse gives back the hash", (hash_of(line_of_hash(32'h0123_4567)
+          ) == 32'h0123_4567) && (full_index(line_of_hash(32'hFFE0_0000)) == int'(LastIndex)));
+    check("lines 2^32 apart share set and tag", (full_index(46'd0) == full_index(46'h1_0000_0000
+          )) && (tag_of(46'd0) == tag_of(46'h1_0000_0000)));
+    distinct = '{index_of(A), index_of(B), index_of(C), index_of(D), index_of(E)};
+    check("A to E take five sets", distinct.unique().size() == 5);
 
     // Accesses in the sweep after reset are dropped one a cycle and counted. The busy window is
     // checked in every cycle against cycles 0 to Sets - 1.
@@ -578,8 +623,8 @@ module apf_corr_tb;
     // again and becomes mru, so Y replaces X. Each probe then trains the set once more.
     start("set conflict at distance 1");
     set_static(1, 2);
-    x = line_at(full_index(A), 21'h1_0001);
-    y = line_at(full_index(A), 21'h1_0002);
+    x = line_in_set(full_index(A), A);
+    y = line_in_set(full_index(A), x);
     check("X and Y share A's set", (index_of(x) == index_of(A)) && (index_of(y) == index_of(A
           )) && (tag_of(x) != tag_of(A)) && (tag_of(y) != tag_of(A)) && (tag_of(x) != tag_of(y)));
     walk('{A, B, x, C, A, D, y, E});
@@ -598,8 +643,8 @@ module apf_corr_tb;
     // The same conflict trained and probed at distance 2
     start("set conflict at distance 2");
     set_static(2, 2);
-    x = line_at(full_index(A), 21'h1_0001);
-    y = line_at(full_index(A), 21'h1_0002);
+    x = line_in_set(full_index(A), A);
+    y = line_in_set(full_index(A), x);
     walk('{A, B, x, C, y, D});
     expect_lines("nothing yet", '{});
     walk('{A, x});
@@ -610,7 +655,7 @@ module apf_corr_tb;
     // A line trained through the far write slot and then through the adjacent one, in way 1
     start("one line trained from both write slots");
     set_static(1, 2);
-    x = line_at(full_index(A), 21'h1_0001);
+    x = line_in_set(full_index(A), A);
     walk('{x, B});
     set_static(2, 2);
     walk('{A, C, D});
@@ -621,8 +666,8 @@ module apf_corr_tb;
     // A far write that finds A->B already recorded still makes A's way mru, so Y then replaces X.
     start("far write that only moves mru");
     set_static(1, 2);
-    x = line_at(full_index(A), 21'h1_0001);
-    y = line_at(full_index(A), 21'h1_0002);
+    x = line_in_set(full_index(A), A);
+    y = line_in_set(full_index(A), x);
     walk('{A, B, x, C});
     set_static(2, 2);
     walk('{A, D, B});
@@ -640,7 +685,7 @@ module apf_corr_tb;
     // access writes X into way 1 of the set it has just read, and C's write to A must keep it.
     start("distance 1 back to back on one set");
     set_static(1, 2);
-    x = line_at(full_index(A), 21'h1_0001);
+    x = line_in_set(full_index(A), A);
     walk('{A, B});
     send(x);
     send(A);
@@ -649,23 +694,31 @@ module apf_corr_tb;
     walk('{A, x});
     expect_lines("held row merges the write", '{B, C, B, A});
 
-    // The last set and the wrap to set 0. Line 2047 has line 0's set and tag, so the two are one
-    // line, and line 4094 shares set 0 with another tag.
-    start("set 2046 and the wrap to set 0");
+    // The last set, which the full-size index now reaches, and set 0. Line 2^32 has line 0's set
+    // and tag, so the two are one line, and Z shares set 0 with another tag.
+    start("last set and set 0");
     set_static(1, 1);
-    walk('{46'd2046, 46'd2047, B});
+    x = line_of_hash(32'hFFE0_0000);
+    y = 46'h1_0000_0000;
+    probe = line_in_set(0, 46'h2_0000_0000);
+    check("lines in the last set and set 0", (index_of(x) == int'(Sets) - 1) && (index_of(y
+          ) == 0) && (index_of(probe) == 0) && (tag_of(probe) != tag_of(46'd0)));
+    walk('{x, y, B});
     walk('{46'd0});
-    walk('{46'd4094});
-    walk('{46'd2046, 46'd2047});
-    expect_lines("line 0 is line 2047", '{B, 46'd2047, 46'd4094});
+    walk('{probe});
+    walk('{x, y});
+    expect_lines("line 0 is line 2^32", '{B, y, probe});
 
-    // Contiguous lines that straddle 8 MiB get distinct sets, and the second pass predicts every
-    // successor. The reduced table holds only its entry count, two lines a set.
+    // Lines that straddle 8 MiB, at most two a set, predict every successor on the second pass.
+    // The full-size table keeps a contiguous run of one line a set. The reduced set advances
+    // once in about eight lines, so its run skips lines.
     start("8 MiB straddle");
     set_static(1, 1);
-    run = (Sets == 2048) ? 2047 : int'(DefaultCfg.CorrEntries);
-    lines.delete();
-    for (int k = 0; k < run; k++) lines.push_back(Boundary8M - LineW'(run / 2) + LineW'(k));
+    straddle(Boundary8M - LineW'(Sets / 2), 1, lines);
+    if (Sets == 2048) begin
+      check("a contiguous run fits", lines[$] - lines[0] == LineW'(Sets - 1));
+    end
+    check("the run straddles 8 MiB", (lines[0] < Boundary8M) && (lines[$] >= Boundary8M));
     foreach (lines[k]) send(lines[k]);
     expect_lines("first pass", '{});
     foreach (lines[k]) send(lines[k]);
@@ -673,13 +726,12 @@ module apf_corr_tb;
     expected.push_back(lines[0]);
     expect_lines("second pass predicts every node", expected);
 
-    // A power-of-two pitch gets distinct full-size sets as well.
+    // A power-of-two pitch keeps the full-size run as well.
     if (Sets == 2048) begin
       start("8 MiB straddle at a 4 KiB pitch");
       set_static(1, 1);
-      lines.delete();
-      for (int k = 0; k < 2047; k++)
-      lines.push_back(Boundary8M - LineW'(64 * 1023) + LineW'(64 * k));
+      straddle(Boundary8M - LineW'(64 * 1024), 64, lines);
+      check("a run at a 4 KiB pitch fits", lines[$] - lines[0] == LineW'(64 * (Sets - 1)));
       foreach (lines[k]) send(lines[k]);
       expect_lines("first pass", '{});
       foreach (lines[k]) send(lines[k]);
@@ -840,16 +892,22 @@ module apf_corr_tb;
     $display("apf_corr_tb: seed %0d", seed);
     void'($urandom(seed));
     // Every fourth line is random, the next shares its set, the next is an alias of it and the
-    // last sits in set 0, set 2046 or the random line's set.
+    // last sits in set 0, the last set or the random line's set.
     for (int k = 0; k < 48; k++) begin
       case (k % 4)
         0: pool[k] = LineW'({$urandom, $urandom});
-        1: pool[k] = line_at(full_index(pool[k-1]), 21'($urandom));
+        1: pool[k] = line_in_set(full_index(pool[k-1]), LineW'({$urandom, $urandom}));
         2: pool[k] = alias_of(pool[k-(1+$urandom%2)]);
         default: begin
           run = int'($urandom % 3);
-          pool[k] =
-              line_at((run == 0) ? 0 : (run == 1) ? 2046 : full_index(pool[k-3]), 21'($urandom));
+          pool[k] = line_in_set(
+              (run == 0) ? 0 : (run == 1) ? int'(LastIndex) : full_index(
+                  pool[k-3]
+              ),
+              LineW'({
+                $urandom, $urandom
+              })
+          );
         end
       endcase
     end
