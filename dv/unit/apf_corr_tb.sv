@@ -710,8 +710,8 @@ module apf_corr_tb;
     expect_lines("line 0 is line 2^32", '{B, y, probe});
 
     // Lines that straddle 8 MiB, at most two a set, predict every successor on the second pass.
-    // The full-size table keeps a contiguous run of one line a set. The reduced set advances
-    // once in about eight lines, so its run skips lines.
+    // The full-size table takes a contiguous run of 2,048 lines. The reduced set moves about once
+    // in eight lines, so its run skips lines.
     start("8 MiB straddle");
     set_static(1, 1);
     straddle(Boundary8M - LineW'(Sets / 2), 1, lines);
