@@ -112,22 +112,25 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | Trace | Target | 2 MiB pages: coverage, accuracy, timely | 4 KiB pages | Test |
 |---|---|---|---|---|
 | array_sweep (unit stride, 28 cycles per new line) | 90%, 80%, 80% | 100.0%, 99.8%, 100.0% | 95.3%, 100.0%, 96.7% | perf_unit_stride |
-| struct_stride_96 (4.5 cycles per new line) | 90%, 80%, 80% | 100.0%, 99.9%, 99.8% | 89.1%, 89.2%, 51.3% | perf_const_stride |
+| struct_stride_96 (4.5 cycles per new line) | 90%, 80%, 80% | 100.0%, 99.9%, 99.8% | 90.6%, 96.2%, 55.0% | perf_const_stride |
 | struct_stride_160 (4.5 cycles per new line) | 90%, 80%, 80% | 99.9%, 99.8%, 99.6% | 84.4%, 90.6%, 16.7% | perf_const_stride |
 
 | Measure | Target | Measured | Test |
 |---|---|---|---|
 | Accuracy at struct strides of 24, 48, 80, 96 and 160 bytes | 80% | 99.8%, 99.9%, 99.9%, 99.9%, 99.8% | dr7_struct |
-| Issued per demand access, uniform random lines | below 10% by the third epoch | 0.0% in every epoch; no engine issued in the first epoch, so the trace does not demonstrate the target | perf_random_lines |
-| Issued per demand access, random short stride runs | below 10% by the third epoch | 181%, 104%, 14.6% in epochs 1 to 3 (seed 2: 10.5%); missed, see the known issues | perf_random_runs |
-| Issued per demand access, uniform random lines that recur in 32 L2 sets | below 10% by the third epoch from the first request | 0.1%, 16.0%, 44.2% in epochs 2 to 4 (the correlation engine issues from epoch 2), 5.8% to 6.2% from epoch 5; missed, see the known issues | perf_random_reuse |
+| Issued per demand access, uniform random lines | below 10% by the third epoch | 0.0% in every epoch; no engine proposes a candidate on this trace, so it does not demonstrate the target | perf_random_lines |
+| Issued per demand access, random short stride runs | below 10% by the third epoch | 181%, 103%, 8.4% in epochs 1 to 3 (seed 2: 6.3%). Later epochs run at 3% to 8%, except single epochs (5 and 10 of 12) after a climb from level 0, at about 100%, whose waits grow by the backoff | perf_random_runs |
+| Issued per demand access, uniform random lines that recur in 32 L2 sets | below 10% by the third epoch from the first request | 8.3%, 2.4%, 3.1% in epochs 2 to 4 (the correlation engine issues from epoch 2), 4.1% or less in every later epoch (seed 2 alike) | perf_random_reuse |
 | First stride prefetch after the confirming access | 6 cycles | 6 cycles on lane 0, on lane 1, and on lane 1 behind lane 0 | latency6 |
 | List walk, second pass, 2,048 nodes in conflicting L2 sets | 50% | 99.2% (2,031 prefetch hits over 2,048 baseline misses, none late) | perf_list_walk |
 | List walk, second pass, 40,000 nodes (bound 4,096 / nodes = 10.2%) | none | 0.0% | perf_list_walk |
-| List walk, second pass, 2,048 nodes in pools that straddle 8 MiB | 50% | 1.3% (the same list one pool lower: 99.1%); missed, see the known issues | rev_corr_straddle |
+| List walk, second pass, 2,048 nodes in pools that straddle 8 MiB | 50% | 87.5% (the same list one pool lower: 87.9%) | rev_corr_straddle |
+| List walk, second pass, 2,048 nodes at random lines in 64 MiB | 50% | 77.9% | perf_list_random |
+| Column walk at a 64 KiB pitch, 2,048 rows, later passes | none | 99.7%, every row proposed in every later pass | corr_column_walk |
 | Column walk at a 4 KiB pitch, 1,024 rows, later passes | 50% | 99.5% | rev_page_stride |
-| hash_probe kernel | none | 3.1% coverage, 51.6% accuracy, 92.9% timely | perf_kernels |
-| gather kernel | none | 12.7% coverage, 97.8% accuracy, 100.0% timely | perf_kernels |
+| hash_probe kernel | none | 2.9% coverage, 64.8% accuracy, 92.5% timely | perf_kernels |
+| gather kernel | none | 12.7% coverage, 98.5% accuracy, 100.0% timely | perf_kernels |
+| Requests of each level row on the same triggers, LEVEL0 to LEVEL4 | none above the next row | stride 94, 133, 205, 285, 381; stream 66, 86, 111, 158, 234; spatial 16, 32, 64, 96, 124; correlation 128, 128, 256, 256, 256 | level_rows_monotone |
 
 `make coverage` gave 100% of the RTL's lines (522) and branches (605) after
 13 exclusions, each with its reason in `dv/coverage/exclusions.txt`, and hit
@@ -199,28 +202,21 @@ Icarus does not read the package.
 
 Each line is a known gap of this version and its reason.
 
-- Random short stride runs miss the throttle target with every engine
-  enabled: epoch 3 issues 14.6% (seed 2: 10.5%) of demand accesses against
-  10% (`perf_random_runs`, listed as failing). From the reset level 2 an
-  engine needs two judged epochs to reach level 0, where the stride engine
-  still issues about 6% on these runs. The spatial engine replays patterns
-  that random runs confirmed by chance, first issues in epoch 2 or 3 at the
-  reset level and is lowered only from then on. Two changes were tried (the
-  covered mark, then carrying the counts of an engine below the minimum
-  samples), and the best figure is 10.5%.
-- Uniform random lines that recur and still miss make the correlation engine
-  predict from stale successors (`perf_random_reuse`, listed as failing). It
-  issues 16% and 44% of demand accesses in the two epochs after its first
-  requests, because its level-1 row proposes as many successors as level 2
-  (an entry holds two), and only level 0 from the third epoch on brings it
-  to about 6%.
 - Uniform random lines over 4 MiB provoke no candidate from any engine, so
-  `perf_random_lines` passes without demonstrating the throttle.
-- The correlation index is linear over GF(2), so a list whose pool straddles
-  certain power-of-two boundaries (8 MiB, 256 MiB, 512 MiB, 1 GiB and others,
-  listed in the specification) puts two nodes on each entry and gets 1.3%
-  second-pass coverage (`rev_corr_straddle`, listed as failing). A skewed
-  two-way successor table would remove this and is not built.
+  `perf_random_lines` passes without demonstrating the throttle. The random
+  runs and recurring random lines (`perf_random_runs`, `perf_random_reuse`)
+  are the traces that do.
+- On random short stride runs the stride engine is accurate at level 0 and
+  climbs, and its first epoch at level 1 then issues about one request per
+  demand access before it falls back. The backoff doubles the wait before the
+  next climb (epochs 5 and 10 of `perf_random_runs`, then 8 epochs and more),
+  but such an epoch recurs, at most once every 64 epoch ends at level 0.
+- The successor table's multiplicative index still puts some address sets on
+  few sets. Lists of equal nodes packed at 69 of the 511 sizes from 16 to
+  4,096 bytes in steps of 8 get under 50% of their second pass (272 bytes 41%,
+  1,088 bytes 9%), 2,048 consecutive lines use 1,430 sets, and lines 256 GiB
+  apart share an entry. The specification lists them. A skewed table, with a
+  hash of its own for each way, would remove most of them and is not built.
 - A list larger than the L2 gets no coverage on its second pass (40,000
   nodes, 0.0% against a bound of 10.2%), because the successor table holds
   4,096 of its 40,000 successors and the walk overwrites them before they are
@@ -235,19 +231,20 @@ Each line is a known gap of this version and its reason.
   cycles.
 - With 4 KiB pages on scattered frames the stride engine restarts its
   run-ahead in every page, so struct strides of 96 and 160 bytes are mostly
-  late (timeliness 51% and 17%). No target applies to these runs.
+  late (timeliness 55% and 17%). No target applies to these runs.
 - An engine whose every candidate fills the LLC only, with LLC sampling off,
-  issues no L2 fill, is never sampled and is moved only by the mesh ceiling.
+  issues no L2 fill, is never sampled, falls to level 1 and is otherwise moved
+  only by the mesh ceiling.
 - The reduced build keeps the full-size tags in its pattern and successor
   tables, so lines that differ only in the dropped index bits share an entry,
-  and its 256-bit pollution filter is nearly full at the reset clear
-  interval. Both are stated in the specification. The smoke run covers 14
-  tests; the others assume full-size tables.
+  its successor sets come from low product bits that mix poorly, and its
+  256-bit pollution filter is nearly full at the reset clear interval. All
+  are stated in the specification. The smoke run covers 14 tests; the others
+  assume full-size tables.
+- apf_stream and apf_spatial have about 630 lines of logic each, a little
+  above the house limit of about 600, and are not split.
 - Mutant M33 is waived (equivalent by reading, a reset value of a read
   strobe whose data register is always loaded again before use).
 - The formal proofs run at sizes of 2 (filter, pending queue, in-flight
   table, recent-issue filter, burst FIFO). The engines' own region
   arithmetic is left to simulation.
-- `make pnr` has routed three of the eight units of the reduced build
-  (`apf_issue`, `apf_stride` and `apf_feedback`, all clean). The other five
-  have not been through the layout, so the release check is not complete.
