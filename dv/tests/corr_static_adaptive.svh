@@ -21,14 +21,20 @@ function automatic void corr_sa_probes(input logic [LineW-1:0] first_order[$],
                                        input logic [LineW-1:0] second_order[$], input int count,
                                        output logic [LineW-1:0] probes[$]);
   bit taken[logic [LineW-1:0]];
+  bit recent_prefetch[logic [LineW-1:0]];
   logic [LineW-1:0] next_of[2][logic [LineW-1:0]];
   for (int i = 0; i + 1 < first_order.size(); i++) next_of[0][first_order[i]] = first_order[i+1];
   for (int i = 0; i + 1 < second_order.size(); i++) next_of[1][second_order[i]] = second_order[i+1];
+  // lines that the last 20 accesses of the second pass prefetched, which the L2 set still holds
+  for (int i = second_order.size() - 20; i < second_order.size(); i++)
+  if (next_of[0].exists(second_order[i])) recent_prefetch[next_of[0][second_order[i]]] = 1;
   probes.delete();
-  // only the older part of the last pass, which the L2 set has evicted
-  for (int i = 0; i < second_order.size() - 20 && probes.size() < count; i++) begin
+  // Only the older part of the last pass, which the L2 set has evicted. The recent-line filter
+  // keeps the repeats among the first lines of the second pass from the engine, which trains
+  // their neighbours as successors of each other, so the probes start after them.
+  for (int i = RecentLineDepth; i < second_order.size() - 20 && probes.size() < count; i++) begin
     logic [LineW-1:0] line = second_order[i];
-    bit clash = 0;
+    bit clash = recent_prefetch.exists(line);
     for (int o = 0; o < 2; o++)
     if (next_of[o].exists(line) && taken.exists(next_of[o][line])) clash = 1;
     foreach (taken[other])
@@ -46,6 +52,17 @@ task automatic corr_sa_probe(input logic [LineW-1:0] probes[$], input int first,
     direct_gap(24);
   end
   wait_idle();
+endtask
+
+// The last epoch's counts judge the engine inaccurate, so its fall is not the one of an engine
+// with too few samples.
+task automatic corr_sa_check_inaccurate(input string where, input int samples,
+                                        input int accuracy_low);
+  logic [31:0] issued, useful;
+  reg_read(EpEngineBase + 'h10 * EngCorr + EpIssued, issued);
+  reg_read(EpEngineBase + 'h10 * EngCorr + EpUseful, useful);
+  if (issued < samples || useful * 256 >= accuracy_low * issued)
+    test_fail($sformatf("%s: %0d issued and %0d useful", where, issued, useful));
 endtask
 
 task automatic test_corr_static_adaptive();
@@ -86,7 +103,7 @@ task automatic test_corr_static_adaptive();
 
   // epoch 1, static: two orders of one chain give every entry two successors. The chain is
   // longer than an L2 set, so every pass misses.
-  corr_spread_lines(line_of(52'h0_8600_0000) + 46'h6B, line_of(pad_addr), 96, first_order);
+  corr_spread_lines(line_of(52'h0_8600_0000) + 46'h6B, line_of(pad_addr), 128, first_order);
   second_order = first_order;
   for (int i = second_order.size() - 1; i > 0; i--) begin
     int j = rng.range(0, i);
@@ -114,6 +131,7 @@ task automatic test_corr_static_adaptive();
   corr_sa_probe(probes, 0, Probes);
   eng_pad_to(2 * EpochLength, pad_pc, pad_addr);
   eng_check_level("after epoch 2", EngCorr, 1);
+  corr_sa_check_inaccurate("after epoch 2", 4, 64);
 
   // epoch 3, static: the static row, and the level stays
   reg_write(RegCtrl, static_mode);
@@ -129,6 +147,7 @@ task automatic test_corr_static_adaptive();
   corr_sa_probe(probes, 2 * Probes, Probes);
   eng_pad_to(4 * EpochLength, pad_pc, pad_addr);
   eng_check_level("after epoch 4", EngCorr, 0);
+  corr_sa_check_inaccurate("after epoch 4", 4, 64);
 
   // epochs 5 and 6 at level 0: the second order again, whose successors are used. The engine
   // fell at the end of epoch 4, so it climbs only at the second end at level 0.
