@@ -347,7 +347,7 @@ applied to the modulo-2047 index only.
      - The distance-1 write starts from the set with every write since the
        prediction's read applied, P's own training write among them, so it
        equals the set's current content.
-     - ``unit-corr``, ``corr_predict_train``
+     - ``unit-corr``, model self-test
    * - N-15
      - 2,048 list nodes at random lines. The ways of a set are replaced in
        training order, so every node of a set that three or more nodes share
@@ -385,7 +385,7 @@ applied to the modulo-2047 index only.
      - medium
      - The hold lasts until the first sampled judgement after the fall, and
        that judgement cannot climb.
-     - ``feedback`` proof, model self-test, ``perf_random_runs``
+     - Model self-test, ``corr_static_adaptive``, ``perf_random_runs``
    * - N-20
      - The correlation engine is driven to level 0 by an inaccurate phase, and
        a list is then walked twice within one epoch. It never gets a sample,
@@ -394,7 +394,7 @@ applied to the modulo-2047 index only.
      - An engine at level 0 that has issued nothing since its counts last
        restarted rises to level 1 once it has waited, and the rise counts as
        a climb for the backoff.
-     - Model self-test, ``adaptive_two``
+     - Model self-test, ``rev1_level0_climb``
    * - N-21
      - The backoff was decided at the next epoch end after a climb from level
        0, so a climb whose first epoch had too few samples reset it, and a
