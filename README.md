@@ -143,21 +143,22 @@ by side (lint 45 s, elab 80 s, formal 91 s, test 24 minutes, set by
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
-before placement, on data pins. The last run, on the RTL of this version, gave
-515,452 cells and 92,375 um2 (about 25,400 um2 of it in the macros), no
-failing endpoint, and these worst slacks per unit:
+before placement, on data pins. The run on the RTL of this version gave
+520,056 cells and 93,376 um2 (about 25,400 um2 of it in the macros), no
+failing endpoint, and these worst slacks per unit, every one above the 261 ps
+(15% of the period) that the release asks for:
 
 | Unit | Worst slack |
 |---|---|
-| apf_train | +522.4 ps |
-| apf_stride | +379.8 ps |
-| apf_stream | +403.6 ps |
-| apf_spatial | +529.7 ps |
-| apf_corr | +536.3 ps |
-| apf_issue | +613.9 ps |
-| apf_feedback | +597.7 ps |
-| apf_regs | +557.8 ps |
-| block outputs | +467.5 ps |
+| apf_train | +555.1 ps |
+| apf_stride | +334.6 ps |
+| apf_stream | +355.8 ps |
+| apf_spatial | +414.0 ps |
+| apf_corr | +479.3 ps |
+| apf_issue | +544.3 ps |
+| apf_feedback | +607.9 ps |
+| apf_regs | +555.5 ps |
+| block outputs | +484.4 ps |
 
 ### Layout
 
