@@ -163,7 +163,7 @@ failing endpoint, and these worst slacks per unit, every one above the 261 ps
 ### Layout
 
 `make pnr` places and routes the reduced build (`APF_SMALL`) on ASAP7 at
-575 MHz. The whole reduced build synthesizes to 149,346 cells, past the
+575 MHz. The whole reduced build synthesizes to 156,521 cells, past the
 40,000 above which the requirements let the layout run at reduced sizes or
 unit by unit, so we run it unit by unit at the reduced sizes. Each unit is
 the top of its own run (`make pnr UNIT=stride` builds `apf_stride` in
@@ -175,29 +175,30 @@ which takes several hours and is left out of CI.
 
 Each run ends with a summary that fails on an unrouted net, a router DRC
 violation, a negative setup or hold slack at the slow (WC) or fast (BC)
-corner, or a missing report. The runs so far gave:
+corner, or a missing report. The runs on the RTL of this version gave:
 
 | Unit | Cells after synthesis | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| apf_issue | 8,726 | 10,045 of 10,045 | 0 | +303.1 ps | +16.6 ps | +754.3 ps | +35.5 ps | 42 min |
-| apf_stride | 23,542 | 24,144 of 24,144 | 0 | +107.5 ps | +33.6 ps | +779.3 ps | +28.3 ps | 68 min |
-| apf_feedback | 24,000 | 25,902 of 25,902 | 0 | +208.2 ps | +33.8 ps | +933.4 ps | +26.3 ps | 32 min |
+| apf_train | 16,520 | 19,148 of 19,148 | 0 | +269.0 ps | +32.5 ps | +762.0 ps | +33.2 ps | 89 min |
+| apf_stride | 22,714 | 23,280 of 23,280 | 0 | +56.3 ps | +39.1 ps | +696.4 ps | +29.1 ps | 96 min |
+| apf_issue | 8,710 | 9,612 of 9,612 | 0 | +217.1 ps | +23.2 ps | +706.0 ps | +37.2 ps | 71 min |
 
-Every run used 40% core utilization and a placement density of 0.55 and met
-every check on the first run. `apf_issue` and `apf_stride` ran at the same
-time with three cores each, and `apf_feedback` ran afterwards with four. The
-other five units (`apf_train`, `apf_stream`, `apf_spatial`, `apf_corr` and
-`apf_regs`) have not been through `make pnr`. The `apf_issue` and
-`apf_feedback` runs preceded the change that restarts an engine's epoch
-counts on a CTRL write and samples LLC-only loads per engine, which has not
-been through the layout.
+Every run used 40% core utilization and a placement density of 0.55, four
+cores and two runs at a time, beside other builds, and met every check on the
+first run. The `apf_train` and `apf_issue` runs took RTL whose only later
+change is in comments. The other five units (`apf_stream`, `apf_spatial`,
+`apf_corr`, `apf_feedback` and `apf_regs`) have not completed `make pnr` on
+this version, so the release check is not complete. A first `apf_feedback` run
+was stopped by the machine running out of memory in detailed routing, beside
+the full-size synthesis.
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
 reset with every control output known, and a unit-stride sequence must give
-the prefetches that the stride rules give at the reset settings. It passed on this version.
-The same test runs on the RTL under Verilator (`make gate-rtl`), because
-Icarus does not read the package.
+the prefetches that the stride rules give at the reset settings. It passed on
+this version (53 of 53 prefetches). The same test runs on the RTL under
+Verilator (`make gate-rtl`), because Icarus does not read the package, and
+passed too.
 
 ## Known issues
 
@@ -248,4 +249,11 @@ Each line is a known gap of this version and its reason.
   strobe whose data register is always loaded again before use).
 - The formal proofs run at sizes of 2 (filter, pending queue, in-flight
   table, recent-issue filter, burst FIFO). The engines' own region
-  arithmetic is left to simulation.
+  arithmetic is left to simulation. The feedback proof covers level range
+  and single steps. The hold, the backoff range and the decay floor of the
+  level rules are concurrent assertions in apf_feedback that run in
+  simulation, not proofs.
+- `make pnr` has laid out three of the eight units on this version
+  (`apf_train`, `apf_stride`, `apf_issue`, all clean). `apf_stream`,
+  `apf_spatial`, `apf_corr`, `apf_feedback` and `apf_regs` have not completed
+  a layout on this version.
