@@ -1,7 +1,5 @@
 # Aylmer-PF
 
-Version 1.0.
-
 Aylmer-PF is an L2 data prefetch engine for a server-class RISC-V core. It sits
 beside the L2 tag pipeline on the L2 clock, takes two demand observations a
 cycle, trains four engines on them and sends at most one prefetch a cycle into
