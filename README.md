@@ -180,15 +180,16 @@ corner, or a missing report. The runs on the RTL of this version gave:
 | apf_train | 16,520 | 19,148 of 19,148 | 0 | +269.0 ps | +32.5 ps | +762.0 ps | +33.2 ps | 89 min |
 | apf_stride | 22,714 | 23,280 of 23,280 | 0 | +56.3 ps | +39.1 ps | +696.4 ps | +29.1 ps | 96 min |
 | apf_issue | 8,710 | 9,612 of 9,612 | 0 | +217.1 ps | +23.2 ps | +706.0 ps | +37.2 ps | 71 min |
+| apf_regs | 13,424 | 16,686 of 16,686 | 0 | +186.4 ps | +32.8 ps | +606.5 ps | +38.9 ps | 54 min |
 
 Every run used 40% core utilization and a placement density of 0.55, four
 cores and two runs at a time, beside other builds, and met every check on the
 first run. The `apf_train` and `apf_issue` runs took RTL whose only later
-change is in comments. The other five units (`apf_stream`, `apf_spatial`,
-`apf_corr`, `apf_feedback` and `apf_regs`) have not completed `make pnr` on
-this version, so the release check is not complete. A first `apf_feedback` run
-was stopped by the machine running out of memory in detailed routing, beside
-the full-size synthesis.
+change is in comments. The other four units (`apf_stream`, `apf_spatial`,
+`apf_corr` and `apf_feedback`) have not completed `make pnr` on this version,
+so the release check is not complete. An `apf_feedback` run was stopped by the
+machine running out of memory in detailed routing, beside the full-size
+synthesis, and a second one was stopped unfinished for lack of time.
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
@@ -251,7 +252,7 @@ Each line is a known gap of this version and its reason.
   and single steps. The hold, the backoff range and the decay floor of the
   level rules are concurrent assertions in apf_feedback that run in
   simulation, not proofs.
-- `make pnr` has laid out three of the eight units on this version
-  (`apf_train`, `apf_stride`, `apf_issue`, all clean). `apf_stream`,
-  `apf_spatial`, `apf_corr`, `apf_feedback` and `apf_regs` have not completed
-  a layout on this version.
+- `make pnr` has laid out four of the eight units on this version
+  (`apf_train`, `apf_stride`, `apf_issue`, `apf_regs`, all clean).
+  `apf_stream`, `apf_spatial`, `apf_corr` and `apf_feedback` have not
+  completed a layout on this version.
