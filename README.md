@@ -130,14 +130,19 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | gather kernel | none | 12.7% coverage, 98.5% accuracy, 100.0% timely | perf_kernels |
 | Requests of each level row on the same triggers, LEVEL0 to LEVEL4 | none above the next row | stride 94, 133, 205, 285, 381; stream 66, 86, 111, 158, 234; spatial 16, 32, 64, 96, 124; correlation 128, 128, 256, 256, 256 | level_rows_monotone |
 
-`make coverage` gave 100% of the RTL's lines (522) and branches (605) after
-13 exclusions, each with its reason in `dv/coverage/exclusions.txt`, and hit
-every one of its 28 cover points. `perf_list_walk` is left out of the coverage
-run for its length (`dv/coverage/skip.txt`). `make mutants` killed 27 of the
-30 rows with their named tests, eqy proved two equivalent, and one is waived.
-The last clean `.ci/run` on this machine took 24 minutes with its stages side
-by side (lint 45 s, elab 80 s, formal 91 s, test 24 minutes, set by
-`perf_list_walk`, mutants 18 and coverage 21 in parallel with it).
+`make coverage` gave 100% of the RTL's lines (537 of 537) and 99.7% of its
+branches (615 of 617) after 11 exclusions, each with its reason in
+`dv/coverage/exclusions.txt`, and hit every one of its 28 cover points. The
+two branches not taken are the saturation of the level-0 count and of the
+backoff in `apf_feedback` (64 epoch ends at level 0, five failed climbs),
+which no test reaches. `perf_list_walk` is left out of the coverage run for
+its length (`dv/coverage/skip.txt`). `make mutants` killed 28 of the 30 rows
+with their named tests, eqy proved one equivalent, and one is waived.
+The last `.ci/run` on this machine shared it with two layout runs and the
+full-size synthesis, starting on five cores, and took 63 minutes (lint 51 s,
+elab 118 s, formal 108 s, test 2,423 s, coverage 3,649 s, mutants 3,395 s), so it
+does not measure the half-hour aim. The last run on an idle machine, on the
+previous version, took 24 minutes.
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
