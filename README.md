@@ -249,6 +249,11 @@ Each line is a known gap of this version and its reason.
   assume full-size tables.
 - apf_stream and apf_spatial have about 630 lines of logic each, a little
   above the house limit of about 600, and are not split.
+- No test reaches the saturation of the level-0 count (64 epoch ends) or of
+  the backoff (five failed climbs), so those two branches of apf_feedback are
+  uncovered. The model self-test checks both rules.
+- The CI time of this version was measured only on a loaded machine (63
+  minutes); on an idle one the previous version took 24 minutes.
 - Mutant M33 is waived (equivalent by reading, a reset value of a read
   strobe whose data register is always loaded again before use).
 - The formal proofs run at sizes of 2 (filter, pending queue, in-flight
