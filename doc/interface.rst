@@ -471,7 +471,7 @@ every set is used, and two lines have equal index and tag only when their
 bits 31:0 are equal. Lines a multiple of 2^32 lines (256 GiB) apart are
 therefore treated as one line. The multiplier has eight canonical signed
 digits (2^30 - 2^26 - 2^18 - 2^15 + 2^13 + 2^7 + 2^4 + 1), so the product is a
-sum of eight copies of ``L[31:0]`` shifted left by those exponents, the four
+sum of eight copies of ``L[31:0]`` shifted left by those exponents, the three
 negative ones subtracted, every term and the sum taken modulo 2^32. The
 hardware adds them in the exit stage.
 
