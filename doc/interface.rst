@@ -457,95 +457,97 @@ Correlation engine
 
 The correlation engine records which miss followed which and replays the
 recorded successors when a miss repeats, as a pointer-chasing loop does. It
-takes misses and prefetch hits. Its successor table holds 4,096 entries as
-2,048 sets of two ways in a one-port SRAM, one row a set, so a read or a write
-moves a whole set. The set of a line ``L`` (the 46-bit line address) and its
-tag come from a multiplicative hash of the line's low 32 bits::
+takes misses and prefetch hits. Its successor table holds 4,096 entries as two
+ways of 2,048 entries each, and the table is skewed: each way has an index
+function of its own, so lines that pile up on a few entries of one way spread
+over the other. Each way is a one-port SRAM of its own, one entry a row, and
+both are read in the same slot, each at its own index. For a line ``L`` (the
+46-bit line address)::
 
-    y        = (L[31:0] * 0x3BFBA091) mod 2^32
-    index(L) = y[31:21]
-    tag(L)   = y[20:0]
+    index0(L) = L[10:0] ^ L[15:5] ^ L[21:11] ^ L[31:22]
+    tag0(L)   = L[31:11]
 
-The multiplier is odd, so ``y`` takes every value once as ``L[31:0]`` does,
-every set is used, and two lines have equal index and tag only when their
-bits 31:0 are equal. Lines a multiple of 2^32 lines (256 GiB) apart are
-therefore treated as one line. The multiplier has eight canonical signed
-digits (2^30 - 2^26 - 2^18 - 2^15 + 2^13 + 2^7 + 2^4 + 1), so the product is a
-sum of eight copies of ``L[31:0]`` shifted left by those exponents, the three
-negative ones subtracted, every term and the sum taken modulo 2^32. The
-hardware adds them in the exit stage.
+    y         = (L[31:0] * 0x3BFBA091) mod 2^32
+    index1(L) = y[31:21]
+    tag1(L)   = y[20:0]
 
-The carries of the product mix the line bits, so the index is not linear over
-GF(2), and a run that straddles a power-of-two boundary is treated like any
-other run. Because ``y(L + d) = y(L) + d x 0x3BFBA091`` modulo 2^32, the sets of
-a run are the same pattern wherever the run starts, and we computed these
-properties for every start:
+In ``index0`` the shifted fields are 11 bits wide (``L[31:22]`` is widened
+with a zero). Way 0 spreads consecutive lines and small pitches, because
+``x ^ (x >> 5)`` over the 11 low bits takes every value once, and way 1 spreads
+power-of-two pitches. In both ways the index and the tag together give back
+``L[31:0]``, so two lines share an entry only when their bits 31:0 are equal,
+and lines a multiple of 2^32 lines (256 GiB) apart are treated as one line.
+The multiplier is odd and has eight canonical signed digits (2^30 - 2^26 -
+2^18 - 2^15 + 2^13 + 2^7 + 2^4 + 1), so the product is a sum of eight copies of
+``L[31:0]`` shifted left by those exponents, the three negative ones
+subtracted, every term and the sum taken modulo 2^32. The hardware adds them in
+the exit stage.
 
-* A run of up to 2,048 lines at a pitch of 2^k lines, k from 0 to 15, never
-  puts three lines in one set, so a walk over it keeps every line. At pitches
-  of 2^16 to 2^19 lines (4 to 32 MiB) the worst starts keep 82%, 33%, 17% and
-  8% of a repeated walk.
-* 2,048 consecutive lines use 1,430 sets, 618 of them twice, so lines added to
-  such a run meet full sets sooner than random lines do.
+We computed these properties of a repeated walk of one list with the
+successor table alone, at distance 1 and degree 2:
+
+* Lists of 2,048 equal-sized nodes packed one after another (a node size of
+  ``s`` bytes puts successive nodes ``s / 64`` lines apart), node sizes 16 to
+  4,096 bytes in steps of 8: every size keeps at least 50% of its second pass.
+  The worst is 4,048 bytes (64%).
+* Runs of 2,048 lines at a pitch of 2^k lines, k from 0 to 19, and 2,048
+  consecutive lines that straddle a power-of-two boundary keep every line.
+* 2,048 lines at random addresses in 64 MiB keep about 92%.
 * Two-level grids of 2,048 distinct lines (``a`` lines ``2^i`` apart at each
   of ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
-  and ``j`` from 0 to 20), walked twice in random order, keep a median of 97%
-  of their lines on the second pass, nine in ten keep 77% or more, and the
-  worst (64 lines 2^14 apart at heads 2^7 apart, 64 MiB in all) keeps 27%.
-* Lines at random addresses fill the sets as random keys do. About 10% of
-  2,048 such lines find their set full when they are inserted, and because the
-  ways of a set are replaced in training order, every line of a set that three
-  or more lines share misses on every pass of a repeated walk. That is about
-  26% of the lines, so such a list gets about 74% of its second pass covered.
-* Lists of equal-sized nodes packed one after another (a node size of ``s``
-  bytes puts successive nodes ``s / 64`` lines apart) fall below 50% on the
-  second pass for 69 of the 511 sizes from 16 to 4,096 bytes in steps of 8,
-  among them 272 bytes (41%), 544 bytes (18%), 1,088 bytes (9%) and 4,032
-  bytes (2%), because those pitches put up to six lines in one set.
+  and ``j`` from 0 to 20) keep a mean of 98%, and the worst (16 lines 2^8
+  apart at heads 2^14 apart) keeps 55%.
 
-Two lines whose bits 31:0 are equal share one entry. At levels 0 and 1, where
-only ``succ0`` is proposed, two such lines walked alternately keep replacing
-each other's successor and lose every prediction.
-
-An entry holds a valid bit, the tag, ``succ0`` (the most recent successor) and
-``succ1`` with its own valid bit (the previous different successor). A set
-also holds ``mru``, the way that was written last. A 64-entry history holds the
-lines of the last accesses the engine applied, newest first. Reset and flush
-empty the history.
+An entry holds a valid bit, the tag of its way, ``succ0`` (the most recent
+successor), ``succ1`` with its own valid bit (the previous different
+successor) and an 8-bit ``stamp``. An 8-bit training count ``T`` numbers the
+training writes modulo 256. A 64-entry history holds the lines of the last
+accesses the engine applied, newest first. Reset and flush empty the history
+and set ``T`` to 0.
 
 Each access with line ``M`` is applied in FIFO order, with distance ``D`` and
 degree ``G`` from the engine's settings::
 
+    # find: way 0 first
+    find(L) = way 0 if way0[index0(L)] is valid with tag == tag0(L),
+              else way 1 if way1[index1(L)] is valid with tag == tag1(L),
+              else none
+
     # predict
-    s = set(index(M))
-    e = the way of s that is valid with tag == tag(M), way 0 first
-    if there is such a way:
+    if find(M) gives an entry e:
         candidates: e.succ0, then e.succ1 when G >= 2, e.succ1 is valid
                     and e.succ1 != e.succ0
     # train
     if the history holds at least D lines:
-        P = the line D places back in the history (D = 1 is the last one)
-        s = set(index(P))
-        w = the way of s that is valid with tag == tag(P), way 0 first
-        if there is such a way:
-            if s.way[w].succ0 != M:
-                s.way[w].succ1 = s.way[w].succ0; s.way[w].succ1.valid = 1
-                s.way[w].succ0 = M
+        P  = the line D places back in the history (D = 1 is the last one)
+        e0 = way0[index0(P)], e1 = way1[index1(P)]
+        if find(P) gives an entry e:
+            if e.succ0 != M:
+                e.succ1 = e.succ0; e.succ1.valid = 1
+                e.succ0 = M
         else:
-            w = way 0 if it is not valid, else way 1 if it is not valid,
-                else the way that is not s.mru
-            s.way[w] = {valid, tag(P), succ0 = M, succ1 not valid}
-        s.mru = w
-        write s at index(P)
+            w = way 0 if e0 is not valid, else way 1 if e1 is not valid,
+                else way 0 if (T - e0.stamp) mod 256 > (T - e1.stamp) mod 256,
+                else way 1
+            e = e_w = {valid, tag_w(P), succ0 = M, succ1 not valid}
+        e.stamp = T
+        T = T + 1 (mod 256)
+        write e into its way
     push M into the history
 
-A prediction does not change ``mru``, so the way that is kept is the one
-trained last, and a line that keeps predicting without training ages out.
-At distance 1 the write of set(P) starts from the set as P's own prediction
-read it, with every write to that set since then applied, P's own training
-write among them when index(P) equals the index of the line before P. It
-therefore equals the set's current content, as at larger distances, where
-set(P) is read again.
+A line is allocated only when neither way holds it, so it sits in at most one
+way. The way replaced is the one trained longer ago, counted in training
+writes, and way 1 on a tie. Ages are taken modulo 256, so an entry untrained
+for 256 writes or more can look younger than it is. Only the way that is
+written changes.
+
+A prediction changes neither a stamp nor ``T``, so a line that keeps
+predicting without training ages out. At distance 1 the training write of P
+starts from ``e0`` and ``e1`` as P's own prediction read them, with every
+training write to those two entries since then applied, P's own training write
+among them when P's entry is also the entry of the line before P, and with
+``T`` as it is at the write. It therefore equals the table's current content,
+as at larger distances, where both entries of P are read again.
 
 The prediction of an access sees the training writes of every earlier access,
 and its own training write comes after it. Degrees above 2 act as 2, because
@@ -555,9 +557,10 @@ so no level proposes more than the level above it. Level-0 sampling applies as f
 engine, to a prediction with at least one candidate. Candidates carry
 confidence 1 and are recorded lines, so they get no page or region check.
 
-An access needs two SRAM slots (read set(M), write set(P)) at distance 1,
-where set(P) was read as P's own prediction, and three (read set(M), read
-set(P), write set(P)) at larger distances. An access presented in port
+An access needs two SRAM slots (read the entries of M, write the entry of P)
+at distance 1, where the entries of P were read as P's own prediction, and
+three (read the entries of M, read the entries of P, write the entry of P) at
+larger distances. A slot reads both ways or writes one. An access presented in port
 cycle ``p`` leaves the intake FIFO in cycle ``c = max(p + 4, c' + s')``, where
 ``c'`` is the cycle in which the access ahead of it left and ``s'`` is 2 when
 that access was applied at distance 1, 3 when it was applied at a larger
@@ -580,7 +583,7 @@ Table sweep
 
 The pattern history table and the successor table are not reset. A hardware
 sweep clears the pattern history table one entry a cycle and the successor
-table one set a cycle, after reset and after a flush. Each sweep takes N =
+table one row of each way a cycle, after reset and after a flush. Each sweep takes N =
 2,048 cycles. After reset both sweeps run in cycles 0 to N - 1, where cycle 0
 is the first cycle after reset. After a flush that acts in cycle ``f`` they
 run in cycles ``f`` to ``f + N - 1``. The flush also clears the active
@@ -889,8 +892,8 @@ the last column.
      - 4
      - 2
    * - Successor table
-     - 2,048 sets of 2 ways
-     - 32 sets of 2 ways
+     - 2 ways of 2,048
+     - 2 ways of 32
    * - Correlation history
      - 64
      - 8
@@ -915,19 +918,20 @@ table widens its tag to keep the dropped index bits:
   ``w`` sets ``b[1]`` to ``1 - w``, as the tree rule gives for one level.
 * Pattern history table: ``index = {h[0], t}``, the low 6 bits of the full
   index, with ``tag = h[10:6]``.
-* Successor table: 32 sets of two ways, ``set = index(L) mod 32`` (bits 4:0
-  of ``index(L)``, that is ``y[25:21]``), with the full-size ``tag(L)``.
+* Successor table: two ways of 32 entries, indexed by bits 4:0 of
+  ``index0(L)`` and of ``index1(L)`` (that is ``y[25:21]``), with the
+  full-size ``tag0(L)`` and ``tag1(L)``.
 * Pollution filter: bits 7:0 of the 12-bit line hash.
 
 The pattern history and successor tables keep their full-size tags, so the
 index bits that a reduced build drops are in neither index nor tag. Lines
 whose full indices differ only in those bits share an entry and hit on each
-other's tag (lines whose bits 25:0 are equal share a successor entry, because
-``y[25:0]`` depends only on them, and PCs
+other's tag (lines whose bits 25:0 are equal share a way-1 successor entry,
+because ``y[25:0]`` depends only on them, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
-yields a wrong candidate and nothing else. The reduced successor sets come
-from low product bits, which mix less than the top ones, so 16 consecutive
-lines use only about 3 of the 32 sets.
+yields a wrong candidate and nothing else. The reduced way-1 index comes from
+low product bits, which mix less than the top ones, so 16 consecutive lines
+use only about 3 of its 32 entries; way 0 gives them 16.
 
 The pollution filter of 256 bits fills much sooner than the full filter. At
 the reset clear interval it is nearly full before it is cleared, so the reset
