@@ -483,20 +483,27 @@ The multiplier is odd and has eight canonical signed digits (2^30 - 2^26 -
 subtracted, every term and the sum taken modulo 2^32. The hardware adds them in
 the exit stage.
 
-We computed these properties of a repeated walk of one list with the
-successor table alone, at distance 1 and degree 2:
+The model self-test (``make model-test``) measures these properties of a list
+walked twice with the successor table alone, at distance 1 and degree 2. A
+line is kept when its access in the second pass proposes the next line of the
+list.
 
-* Lists of 2,048 equal-sized nodes packed one after another (a node size of
-  ``s`` bytes puts successive nodes ``s / 64`` lines apart), node sizes 16 to
-  4,096 bytes in steps of 8: every size keeps at least 50% of its second pass.
-  The worst is 4,048 bytes (64%).
-* Runs of 2,048 lines at a pitch of 2^k lines, k from 0 to 19, and 2,048
-  consecutive lines that straddle a power-of-two boundary keep every line.
-* 2,048 lines at random addresses in 64 MiB keep about 92%.
+* Lists of 2,048 equal-sized nodes packed one after another from byte address
+  0x8000000 (a node size of ``s`` bytes puts successive nodes ``s / 64`` lines
+  apart, and nodes in one line are one access), node sizes 16 to 4,096 bytes
+  in steps of 8: every size keeps at least 50% of its lines. The worst is
+  4,048 bytes (62.5%).
+* Runs of 2,048 lines at a pitch of 2^k lines, k from 0 to 19, keep every line
+  when they start at a multiple of 2^(k + 11) lines. Over 15 random starts for
+  each pitch the worst run keeps 85.0% (pitch 1).
+* 2,048 consecutive lines centred on line 2^n keep every line for n from 11 to
+  14 and from 21 to 31. For n from 15 to 20 the two halves of the run fall on
+  the same 1,024 way-0 entries, and the worst (n = 19) keeps 80.5%.
+* 2,048 lines at random addresses in 64 MiB keep a mean of 91.9% (32 lists).
 * Two-level grids of 2,048 distinct lines (``a`` lines ``2^i`` apart at each
   of ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
-  and ``j`` from 0 to 20) keep a mean of 98%, and the worst (16 lines 2^8
-  apart at heads 2^14 apart) keeps 55%.
+  and ``j`` from 0 to 20, 1,028 grids), walked in random order, keep a mean of
+  93.4%, and the worst (128 lines 2^15 apart at heads 2^8 apart) keeps 42.5%.
 
 An entry holds a valid bit, the tag of its way, ``succ0`` (the most recent
 successor), ``succ1`` with its own valid bit (the previous different

@@ -52,7 +52,7 @@
 #define PATTERN_BUFFER 4  // PatternBuffer
 #endif
 #ifndef CORR_ENTRIES
-#define CORR_ENTRIES 4096  // CorrEntries, two ways a set
+#define CORR_ENTRIES 4096  // CorrEntries, in two ways
 #endif
 #ifndef CORR_HISTORY
 #define CORR_HISTORY 64  // CorrHistory
@@ -68,8 +68,8 @@
 #define POLLUTION_WORDS (POLLUTION_BITS / 64)
 #define SPATIAL_SWEEP_CYCLES PATTERN_ENTRIES  // one entry a cycle
 #define CORR_WAYS 2
-#define CORR_SETS (CORR_ENTRIES / CORR_WAYS)
-#define CORR_SWEEP_CYCLES CORR_SETS  // one set a cycle
+#define CORR_ROWS (CORR_ENTRIES / CORR_WAYS)  // entries of each way
+#define CORR_SWEEP_CYCLES CORR_ROWS           // one row of each way a cycle
 
 _Static_assert((1 << STRIDE_SET_BITS) == STRIDE_SETS && STRIDE_SETS <= 32, "stride sets");
 _Static_assert((1 << STRIDE_WAY_BITS) == STRIDE_WAYS && STRIDE_WAYS >= 2 && STRIDE_WAYS <= 8, "stride ways");
@@ -272,17 +272,12 @@ typedef struct {
 
 typedef struct {
   int valid;
-  uint32_t tag;
+  uint32_t tag;  // tag of its own way
   uint64_t succ0;
   uint64_t succ1;
   int succ1_valid;
+  uint32_t stamp;  // training count of its last write
 } successor_t;
-
-// One row of the successor SRAM
-typedef struct {
-  successor_t way[CORR_WAYS];
-  int mru;  // the way written last
-} successor_set_t;
 
 typedef struct {
   uint64_t line;
@@ -388,7 +383,8 @@ typedef struct {
   int spatial_due_count;
 
   // CORRELATION ENGINE
-  successor_set_t successor[CORR_SETS];
+  successor_t successor[CORR_WAYS][CORR_ROWS];
+  uint32_t corr_count;  // T, training writes modulo 256
   uint64_t corr_history[CORR_HISTORY];
   int corr_history_count;
   corr_due_t corr_due[CORR_DUE_SLOTS];
@@ -534,8 +530,31 @@ void spatial_cycle(void);
 void spatial_clear(void);
 void corr_pop(void);
 void corr_clear(void);
+
+// SUCCESSOR TABLE
+// Full-size index (11 bits) and tag (21 bits) of each way, the row that a
+// build of CORR_ROWS entries a way takes (the low index bits), the way that
+// holds a line (way 0 first, -1 for none) and its entry
+uint32_t corr_index0(uint64_t line);
+uint32_t corr_index1(uint64_t line);
+uint32_t corr_tag0(uint64_t line);
+uint32_t corr_tag1(uint64_t line);
+uint32_t corr_row0(uint64_t line);
+uint32_t corr_row1(uint64_t line);
+uint32_t corr_index_of(int way, uint64_t line);
+uint32_t corr_tag_of(int way, uint64_t line);
+uint32_t corr_row_of(int way, uint64_t line);
+int corr_find(uint64_t line);
+const successor_t *corr_entry(uint64_t line);
+
+// The way-1 index, row and tag under their earlier names
 uint32_t corr_index(uint64_t line);
 uint32_t corr_set(uint64_t line);
 uint32_t corr_tag(uint64_t line);
+
+// One access applied to the table alone: predict, then train at distance
+// D from the history. Returns the candidates (succ1 only at degree 2 and
+// above) and whether a training write was made.
+int corr_apply(uint64_t line, int distance, int degree, uint64_t candidates[2], int *count);
 
 #endif

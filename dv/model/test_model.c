@@ -1,5 +1,6 @@
 #include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 #include <time.h>
 
@@ -1684,6 +1685,376 @@ static void test_spatial_due_sampling(void) {
 }
 
 // CORRELATION ENGINE
+// Lines 2^32 apart have equal index and tag in both ways, so they are one
+// line to the table
+#define CORR_INVERSE 0x621C2071u  // 0x3BFBA091 * 0x621C2071 = 1 modulo 2^32
+#define CORR_TAG_LIMIT (1u << 21)
+
+static uint64_t corr_alias(uint64_t line) { return line + (1ull << 32); }
+
+// Way 0: the tag is L[31:11], and x ^ (x >> 5) ^ (x >> 10) undoes the fold of
+// the 11 low bits once the tag's part of the index is removed
+static uint64_t corr_from0(uint64_t line, uint32_t index, uint32_t tag) {
+  uint32_t folded = (index ^ (tag & 0x7FFu) ^ (tag >> 11) ^ (tag & 0x1Fu) << 6) & 0x7FFu;
+  uint32_t low = (folded ^ folded >> 5 ^ folded >> 10) & 0x7FFu;
+  return (line & ~0xFFFFFFFFull) | (uint64_t)(tag << 11 | low);
+}
+
+// Way 1: the inverse of the multiplier gives back the line
+static uint64_t corr_from1(uint64_t line, uint32_t index, uint32_t tag) {
+  uint32_t product = index << 21 | tag;
+  return (line & ~0xFFFFFFFFull) | (uint32_t)(product * CORR_INVERSE);
+}
+
+// The n-th line (n >= 1) after `line` whose way-0 row is (share0) or is not
+// that of `line`, and likewise for way 1, at the rows of this build
+static uint64_t corr_partner(uint64_t line, int n, int share0, int share1) {
+  for (uint32_t step = 1; step < CORR_TAG_LIMIT; step++) {
+    uint64_t other;
+    if (share0) other = corr_from0(line, corr_index0(line), (corr_tag0(line) + step) % CORR_TAG_LIMIT);
+    else if (share1) other = corr_from1(line, corr_index1(line), (corr_tag1(line) + step) % CORR_TAG_LIMIT);
+    else other = line + 0x10001ull * step;
+    if ((corr_row0(other) == corr_row0(line)) != share0) continue;
+    if ((corr_row1(other) == corr_row1(line)) != share1) continue;
+    if (--n == 0) return other;
+  }
+  model_fail("no line found");
+  return line;
+}
+
+// A line whose rows are those of none of `lines`
+static int corr_apart(uint64_t line, const uint64_t *lines, int count) {
+  for (int i = 0; i < count; i++)
+    if (corr_row0(line) == corr_row0(lines[i]) || corr_row1(line) == corr_row1(lines[i])) return 0;
+  return 1;
+}
+
+static uint64_t corr_random(uint64_t *state) {
+  *state ^= *state << 13;
+  *state ^= *state >> 7;
+  *state ^= *state << 17;
+  return *state;
+}
+
+static void corr_shuffle(uint64_t *lines, int count, uint64_t *state) {
+  for (int i = count - 1; i > 0; i--) {
+    int j = (int)(corr_random(state) % (uint64_t)(i + 1));
+    uint64_t swap = lines[i];
+    lines[i] = lines[j];
+    lines[j] = swap;
+  }
+}
+
+static void test_corr_index(void) {
+  // Worked examples
+  expect_value(corr_index0(0x600123), 0x52B, "corr index: index0 of 0x600123 is 0x123 ^ 0x009 ^ 0x400 ^ 0x001");
+  expect_value(corr_tag0(0x600123), 0xC00, "corr index: tag0 of 0x600123 is bits 31:11");
+  expect_value(corr_index0(0x20), 0x21, "corr index: index0 of line 32 takes bit 5 twice");
+  expect_value(corr_index0(0xFFFFFFFF), 0x400, "corr index: index0 of all ones");
+  expect_value(corr_tag0(0xFFFFFFFF), 0x1FFFFF, "corr index: tag0 of all ones");
+  expect_value(corr_index1(0x600123), 0x32B, "corr index: index1 of 0x600123 is product bits 31:21");
+  expect_value(corr_tag1(0x600123), 0x784D3, "corr index: tag1 of 0x600123 is product bits 20:0");
+  expect_value(corr_index1(1), 0x1DF, "corr index: index1 of line 1");
+  expect_value(corr_tag1(1), 0x1BA091, "corr index: tag1 of line 1");
+  expect_value(CORR_ROWS, FULL_SIZES ? 2048 : 32, "corr index: entries of each way");
+  expect_value(corr_row0(0x600123), 0x52B % CORR_ROWS, "corr index: the way-0 row takes the low index bits");
+  expect_value(corr_row1(0x600123), 0x32B % CORR_ROWS, "corr index: the way-1 row takes the low index bits");
+  expect(corr_index(0x600123) == corr_index1(0x600123) && corr_set(0x600123) == corr_row1(0x600123) &&
+             corr_tag(0x600123) == corr_tag1(0x600123),
+         "corr index: the multiplicative names are those of way 1");
+  expect_value(0x3BFBA091ull * CORR_INVERSE % (1ull << 32), 1, "corr index: the inverse of the multiplier");
+  expect_value((1u << 30) - (1u << 26) - (1u << 18) - (1u << 15) + (1u << 13) + (1u << 7) + (1u << 4) + 1u, 0x3BFBA091,
+               "corr index: the eight signed digits of the multiplier");
+
+  // The product as the hardware adds it
+  uint64_t state = 0x2545F4914F6CDD1Dull;
+  int sums = 0;
+  for (int i = 0; i < 1000; i++) {
+    uint32_t low = (uint32_t)corr_random(&state);
+    uint32_t sum = (low << 30) - (low << 26) - (low << 18) - (low << 15) + (low << 13) + (low << 7) + (low << 4) + low;
+    sums += (sum >> 21) == corr_index1(low) && (sum & 0x1FFFFF) == corr_tag1(low);
+  }
+  expect_value((uint64_t)sums, 1000, "corr index: the shifted sum of the digits gives the product");
+
+  // Index and tag give back bits 31:0 in both ways, and bits 45:32 are ignored
+  int back = 0;
+  for (int i = 0; i < 1000; i++) {
+    uint64_t line = corr_random(&state) & LINE_MASK;
+    back += corr_from0(line, corr_index0(line), corr_tag0(line)) == line;
+    back += corr_from1(line, corr_index1(line), corr_tag1(line)) == line;
+    back += corr_index0(corr_alias(line)) == corr_index0(line) && corr_tag0(corr_alias(line)) == corr_tag0(line);
+    back += corr_index1(corr_alias(line)) == corr_index1(line) && corr_tag1(corr_alias(line)) == corr_tag1(line);
+  }
+  expect_value((uint64_t)back, 4000, "corr index: index and tag give back the line in both ways");
+
+  // With the tag fixed, every index is one line, so way 0 is a bijection on bits 10:0
+  static uint8_t seen[2048];
+  int distinct0 = 0, distinct1 = 0, inverse = 0;
+  memset(seen, 0, sizeof seen);
+  for (uint32_t low = 0; low < 2048; low++) {
+    uint32_t index = corr_index0(0x1234000 | low);
+    distinct0 += !seen[index];
+    seen[index] = 1;
+    inverse += corr_from0(0, index, corr_tag0(0x1234000)) == (0x1234000 | low);
+  }
+  memset(seen, 0, sizeof seen);
+  for (uint32_t k = 0; k < 2048; k++) {
+    uint32_t index = corr_index1(corr_from1(0, k, 0x1234));
+    distinct1 += !seen[index];
+    seen[index] = 1;
+  }
+  expect(distinct0 == 2048 && inverse == 2048, "corr index: 2,048 consecutive lines of one tag take every way-0 index");
+  expect_value((uint64_t)distinct1, 2048, "corr index: products of one tag take every way-1 index");
+
+  // The partners used below
+  uint64_t line = 0x600123;
+  uint64_t both = corr_partner(line, 1, 1, 1), only0 = corr_partner(line, 1, 1, 0), only1 = corr_partner(line, 1, 0, 1);
+  expect(both != line && corr_row0(both) == corr_row0(line) && corr_row1(both) == corr_row1(line) &&
+             corr_tag0(both) != corr_tag0(line) && corr_tag1(both) != corr_tag1(line),
+         "corr index: a line on both rows of another, with other tags");
+  expect(corr_row0(only0) == corr_row0(line) && corr_row1(only0) != corr_row1(line),
+         "corr index: a line on the way-0 row only");
+  expect(corr_row1(only1) == corr_row1(line) && corr_row0(only1) != corr_row0(line),
+         "corr index: a line on the way-1 row only");
+}
+
+// TABLE ALONE
+// Each access is applied to the table alone at distance 1 and degree 2
+static uint64_t corr_step_candidates[2];
+static int corr_step_count;
+
+static void corr_step(uint64_t line) { corr_apply(line, 1, 2, corr_step_candidates, &corr_step_count); }
+
+static int corr_proposed(uint64_t line) {
+  for (int i = 0; i < corr_step_count; i++)
+    if (corr_step_candidates[i] == line) return 1;
+  return 0;
+}
+
+// Second pass of a list walked twice: the lines whose access proposes the
+// next line of the list
+static int corr_walk(const uint64_t *lines, int count) {
+  corr_clear();
+  int kept = 0;
+  for (int pass = 0; pass < 2; pass++)
+    for (int i = 0; i < count; i++) {
+      corr_step(lines[i]);
+      if (pass == 1) kept += corr_proposed(lines[(i + 1) % count]);
+    }
+  return kept;
+}
+
+// Lines of 2,048 nodes of `size` bytes from one base, nodes of one line once
+static int corr_packed(uint64_t *lines, uint64_t base, int size) {
+  int count = 0;
+  for (int i = 0; i < 2048; i++) {
+    uint64_t line = (base + (uint64_t)i * (uint64_t)size) >> 6;
+    if (count == 0 || lines[count - 1] != line) lines[count++] = line;
+  }
+  return count;
+}
+
+static int corr_compare(const void *left, const void *right) {
+  uint64_t a = *(const uint64_t *)left, b = *(const uint64_t *)right;
+  return a < b ? -1 : a > b;
+}
+
+static int corr_distinct(const uint64_t *lines, int count) {
+  static uint64_t sorted[2048];
+  memcpy(sorted, lines, (size_t)count * sizeof lines[0]);
+  qsort(sorted, (size_t)count, sizeof sorted[0], corr_compare);
+  for (int i = 1; i < count; i++)
+    if (sorted[i] == sorted[i - 1]) return 0;
+  return 1;
+}
+
+#define CORR_PACKED_BASE 0x8000000ull  // byte address
+
+static void test_corr_list_properties(void) {
+  static uint64_t lines[2048];
+  uint64_t state = 0x9E3779B97F4A7C15ull;
+
+  // Packed nodes of 16 to 4,096 bytes
+  double worst = 2.0;
+  int worst_size = 0, missed = 0;
+  for (int size = 16; size <= 4096; size += 8) {
+    int count = corr_packed(lines, CORR_PACKED_BASE, size);
+    double kept = (double)corr_walk(lines, count) / count;
+    if (kept < worst) {
+      worst = kept;
+      worst_size = size;
+    }
+    if (kept < 0.5) {
+      printf("corr packed nodes: %d bytes keep %.1f%%, under 50%%\n", size, 100.0 * kept);
+      missed++;
+    }
+  }
+  printf("corr packed nodes: worst %d bytes at %.1f%%, %d of 511 sizes under 50%%\n", worst_size, 100.0 * worst,
+         missed);
+  expect_value((uint64_t)missed, 0, "corr properties: packed nodes of 16 to 4,096 bytes keep 50% or more");
+
+  // Power-of-two pitches from a start aligned to the run and from 15 random starts
+  int aligned_lost = 0, pitch_worst = 2048, pitch_worst_shift = 0;
+  for (int shift = 0; shift <= 19; shift++)
+    for (int start = 0; start < 16; start++) {
+      uint64_t base = start == 0 ? 1ull << (shift + 11) : corr_random(&state) & LINE_MASK;
+      for (int k = 0; k < 2048; k++) lines[k] = (base + ((uint64_t)k << shift)) & LINE_MASK;
+      int kept = corr_walk(lines, 2048);
+      if (start == 0) aligned_lost += 2048 - kept;
+      if (kept < pitch_worst) {
+        pitch_worst = kept;
+        pitch_worst_shift = shift;
+      }
+    }
+  printf("corr pitches 2^0 to 2^19: aligned runs lose %d lines, the worst run keeps %.1f%% (2^%d)\n", aligned_lost,
+         100.0 * pitch_worst / 2048, pitch_worst_shift);
+  expect_value((uint64_t)aligned_lost, 0,
+               "corr properties: aligned runs at a pitch of 2^0 to 2^19 lines keep every line");
+  expect(pitch_worst >= 1536, "corr properties: runs at a pitch of 2^0 to 2^19 lines from any start keep 75% or more");
+
+  // Consecutive lines across a power-of-two boundary
+  int straddle_worst = 2048, straddle_worst_shift = 0, straddle_lost = 0;
+  for (int shift = 11; shift <= 31; shift++) {
+    for (int k = 0; k < 2048; k++) lines[k] = (1ull << shift) - 1024 + (uint64_t)k;
+    int kept = corr_walk(lines, 2048);
+    if (shift < 15 || shift > 20) straddle_lost += 2048 - kept;
+    if (kept < straddle_worst) {
+      straddle_worst = kept;
+      straddle_worst_shift = shift;
+    }
+  }
+  printf("corr straddles of 2^11 to 2^31: the worst run keeps %.1f%% (2^%d)\n", 100.0 * straddle_worst / 2048,
+         straddle_worst_shift);
+  expect_value((uint64_t)straddle_lost, 0,
+               "corr properties: consecutive lines across 2^11 to 2^14 or 2^21 to 2^31 keep every line");
+  expect(straddle_worst >= 1536, "corr properties: consecutive lines across 2^15 to 2^20 keep 75% or more");
+
+  // Random lines in 64 MiB
+  state = 0x9E3779B97F4A7C15ull;
+  static uint8_t taken[1 << 20];
+  double random_sum = 0.0, random_worst = 2.0;
+  for (int seed = 0; seed < 32; seed++) {
+    memset(taken, 0, sizeof taken);
+    for (int count = 0; count < 2048;) {
+      uint64_t offset = corr_random(&state) & 0xFFFFF;
+      if (taken[offset]) continue;
+      taken[offset] = 1;
+      lines[count++] = 0x100000 + offset;
+    }
+    double kept = corr_walk(lines, 2048) / 2048.0;
+    random_sum += kept;
+    if (kept < random_worst) random_worst = kept;
+  }
+  printf("corr random lines in 64 MiB: mean %.1f%%, worst %.1f%% of 32 lists\n", 100.0 * random_sum / 32,
+         100.0 * random_worst);
+  expect(random_sum / 32 >= 0.9, "corr properties: random lines in 64 MiB keep a mean of 90% or more");
+
+  // Two-level grids walked in random order
+  state = 0x9E3779B97F4A7C15ull;
+  double grid_sum = 0.0, grid_worst = 2.0;
+  int grids = 0, grid_a = 0, grid_i = 0, grid_j = 0;
+  for (int a = 16; a <= 128; a *= 2)
+    for (int i = 0; i <= 20; i++)
+      for (int j = 0; j <= 20; j++) {
+        for (int k = 0; k < 2048; k++) lines[k] = 0x100000 + ((uint64_t)(k / a) << j) + ((uint64_t)(k % a) << i);
+        if (!corr_distinct(lines, 2048)) continue;
+        corr_shuffle(lines, 2048, &state);
+        double kept = corr_walk(lines, 2048) / 2048.0;
+        grid_sum += kept;
+        grids++;
+        if (kept < grid_worst) {
+          grid_worst = kept;
+          grid_a = a;
+          grid_i = i;
+          grid_j = j;
+        }
+      }
+  printf("corr grids: %d grids, mean %.1f%%, worst %.1f%% (%d lines 2^%d apart at heads 2^%d apart)\n", grids,
+         100.0 * grid_sum / grids, 100.0 * grid_worst, grid_a, grid_i, grid_j);
+  expect(grids > 0 && grid_sum / grids >= 0.9, "corr properties: two-level grids keep a mean of 90% or more");
+  expect(grid_worst >= 0.4, "corr properties: every two-level grid keeps 40% or more");
+}
+
+// STAMPS
+// Fillers are fresh lines on rows of neither way of `line`, each a training
+// write once the history holds a line
+static uint64_t corr_filler_next;
+
+static uint64_t corr_filler(uint64_t line) {
+  uint64_t filler;
+  do filler = corr_filler_next++ * 0x41ull + 0x700000;
+  while (!corr_apart(filler, &line, 1));
+  return filler;
+}
+
+static void corr_fill_until(uint64_t line, uint32_t count) {
+  int guard = 0;
+  while (m.corr_count != count && guard++ < 1024) corr_step(corr_filler(line));
+}
+
+// Five lines on both rows of A. A goes to way 0 and B to the free way 1, a
+// prediction changes no stamp, C replaces the older A, a training hit makes B
+// the younger, and D replaces C. E, written 256 writes after D, has D's stamp,
+// so F replaces way 1 on the tie although D is older. G is written 512 writes
+// after D, whose age of 0 then hides it behind F.
+static void test_corr_stamps(void) {
+  uint64_t a = 0x600123;
+  uint64_t b = corr_partner(a, 1, 1, 1), c = corr_partner(a, 2, 1, 1), d = corr_partner(a, 3, 1, 1);
+  uint64_t e = corr_partner(a, 4, 1, 1), f = corr_partner(a, 5, 1, 1), g = corr_partner(a, 6, 1, 1);
+  expect(c != b && d != c && e != d && f != e && g != f, "corr stamps: six partners of A");
+  const successor_t *way0 = &m.successor[0][corr_row0(a)], *way1 = &m.successor[1][corr_row1(a)];
+  uint64_t candidates[2];
+  int count;
+  corr_filler_next = 0;
+  corr_clear();
+
+  corr_step(a);
+  expect_value(m.corr_count, 0, "corr stamps: the first access trains nothing");
+  corr_step(corr_filler(a));
+  expect(corr_find(a) == 0 && way0->stamp == 0 && m.corr_count == 1, "corr stamps: A allocates way 0 with stamp 0");
+  corr_step(b);
+  uint64_t after_b = corr_filler(a);
+  corr_step(after_b);
+  expect(corr_find(b) == 1 && way1->stamp == 2 && m.corr_count == 3, "corr stamps: B allocates the invalid way 1");
+
+  corr_apply(b, 64, 2, candidates, &count);
+  expect(count == 1 && candidates[0] == after_b, "corr stamps: B predicts from way 1");
+  corr_apply(a, 64, 2, candidates, &count);
+  expect(count == 1 && corr_find(a) == 0, "corr stamps: A predicts from way 0");
+  expect(way0->stamp == 0 && way1->stamp == 2 && m.corr_count == 3,
+         "corr stamps: a prediction changes no stamp and not T");
+
+  corr_apply(corr_filler(a), 64, 2, candidates, &count);
+  corr_step(c);
+  corr_step(corr_filler(a));
+  expect(corr_find(c) == 0 && corr_find(a) < 0 && corr_find(b) == 1, "corr stamps: C replaces the older A in way 0");
+
+  corr_step(b);
+  corr_step(corr_filler(a));
+  expect(corr_find(b) == 1 && way1->stamp == m.corr_count - 1 && way1->succ1_valid && way1->succ1 == after_b,
+         "corr stamps: a training hit moves the successors and the stamp");
+  corr_step(d);
+  corr_step(corr_filler(a));
+  uint32_t stamp_d = way0->stamp;
+  expect(corr_find(d) == 0 && corr_find(c) < 0 && corr_find(b) == 1, "corr stamps: D replaces C, now the older");
+
+  corr_fill_until(a, (stamp_d + 255) & 0xFF);
+  corr_step(e);
+  corr_step(corr_filler(a));
+  expect(corr_find(e) == 1 && corr_find(b) < 0 && way1->stamp == stamp_d,
+         "corr stamps: E, 256 writes after D, has its stamp");
+  corr_step(f);
+  corr_step(corr_filler(a));
+  expect(corr_find(f) == 1 && corr_find(e) < 0 && corr_find(d) == 0, "corr stamps: on a tie way 1 is replaced");
+
+  corr_fill_until(a, (stamp_d + 255) & 0xFF);
+  corr_step(g);
+  corr_step(corr_filler(a));
+  expect(corr_find(g) == 1 && corr_find(f) < 0 && corr_find(d) == 0,
+         "corr stamps: D, untrained for 256 writes, looks younger than F");
+}
+
+// ENGINE
 #define CORR_BASE 0x500000ull
 
 static void corr_row(uint32_t row) { write_cycle(0x160 + 4 + 4 * 2, row); }
@@ -1693,18 +2064,6 @@ static void corr_forget(void) {
   static uint64_t next = 0x900000;
   for (int i = 0; i < 32; i++) touch(PC_Q, next++, 0);
 }
-
-// Lines of one set. Flipping low bits of the product changes the tag alone,
-// and the inverse of the multiplier gives back the line. Lines 2^32 apart have
-// one product, so they are one line to the table.
-#define CORR_INVERSE 0x621C2071u  // 0x3BFBA091 * 0x621C2071 = 1 modulo 2^32
-
-static uint64_t corr_conflict(uint64_t line, int step) {
-  uint32_t product = (uint32_t)line * 0x3BFBA091u ^ (uint32_t)step;
-  return (line & ~0xFFFFFFFFull) | (uint32_t)(product * CORR_INVERSE);
-}
-
-static uint64_t corr_alias(uint64_t line) { return line + (1ull << 32); }
 
 static void test_corr_distance(void) {
   // Distance 1: A, B, C, then A predicts B
@@ -1725,7 +2084,9 @@ static void test_corr_distance(void) {
   for (int degree = 1; degree <= 2; degree++) {
     uint64_t n = corr_alias(b);
     uint64_t d = CORR_BASE + 3;
-    expect(corr_index(n) == corr_index(b) && corr_tag(n) == corr_tag(b), "corr: N aliases B");
+    expect(corr_index0(n) == corr_index0(b) && corr_tag0(n) == corr_tag0(b) && corr_index1(n) == corr_index1(b) &&
+               corr_tag1(n) == corr_tag1(b),
+           "corr: N aliases B in both ways");
     start_after_sweep(CORR_ONLY, 1);
     corr_row(degree == 2 ? 0x10202 : 0x10102);
     touch(PC_P, b, 1);
@@ -1764,92 +2125,6 @@ static void test_corr_distance(void) {
   expect(issue_from(CORR_BASE + 0x100, 3, 1) == 0, "corr: L1 predicts L0");
 }
 
-static int corr_distinct(const uint64_t *lines, int count) {
-  static uint32_t seen[2048 / 32];
-  int distinct = 0;
-  for (int i = 0; i < 2048 / 32; i++) seen[i] = 0;
-  for (int i = 0; i < count; i++) {
-    uint32_t set = corr_set(lines[i]);
-    if (!(seen[set / 32] >> (set % 32) & 1)) distinct++;
-    seen[set / 32] |= 1u << (set % 32);
-  }
-  return distinct;
-}
-
-static uint64_t corr_random(uint64_t *state) {
-  *state ^= *state << 13;
-  *state ^= *state >> 7;
-  *state ^= *state << 17;
-  return *state;
-}
-
-// The most lines that one set receives
-static int corr_crowding(const uint64_t *lines, int count) {
-  static int in_set[2048];
-  int most = 0;
-  for (int i = 0; i < 2048; i++) in_set[i] = 0;
-  for (int i = 0; i < count; i++) {
-    int n = ++in_set[corr_set(lines[i])];
-    if (n > most) most = n;
-  }
-  return most;
-}
-
-static void test_corr_index(void) {
-  static uint64_t lines[2048];
-  expect_value(0x3BFBA091ull * CORR_INVERSE % (1ull << 32), 1, "corr index: the inverse of the multiplier");
-  expect_value(corr_index(0x600123), ((0x600123ull * 0x3BFBA091ull) >> 21) & 0x7FF, "corr index: product bits 31:21");
-  expect_value(corr_tag(0x600123), (0x600123ull * 0x3BFBA091ull) & 0x1FFFFF, "corr index: tag is product bits 20:0");
-  expect_value(corr_index(1), 0x3BFBA091u >> 21, "corr index: line 1");
-  expect_value(corr_set(0x600123), corr_index(0x600123) % CORR_SETS, "corr index: the set takes the low index bits");
-  expect_value(corr_index(corr_alias(0x600123)), corr_index(0x600123), "corr index: bits 45:32 keep the set");
-  expect_value(corr_tag(corr_alias(0x600123)), corr_tag(0x600123), "corr index: bits 45:32 keep the tag");
-  uint64_t other = corr_conflict(0x600123, 1);
-  expect(corr_index(other) == corr_index(0x600123) && corr_tag(other) != corr_tag(0x600123) && other != 0x600123,
-         "corr index: a flipped tag bit gives another line of the set");
-
-  if (!FULL_SIZES) return;
-
-  // The product takes every value once, so 2,048 lines whose products differ
-  // only in bits 31:21 take every set
-  for (int k = 0; k < 2048; k++) lines[k] = (uint32_t)(((uint32_t)k << 21 | 0x1234u) * CORR_INVERSE);
-  expect_value((uint64_t)corr_distinct(lines, 2048), 2048, "corr index: every set is used");
-
-  // Runs of 2,048 lines at a pitch of 2^k lines never put three in one set
-  uint64_t state = 0x2545F4914F6CDD1Dull;
-  int crowded = 0;
-  for (int shift = 0; shift <= 15; shift++)
-    for (int start = 0; start < 30; start++) {
-      uint64_t base = corr_random(&state) & LINE_MASK;
-      for (int k = 0; k < 2048; k++) lines[k] = (base + ((uint64_t)k << shift)) & LINE_MASK;
-      if (corr_crowding(lines, 2048) > 2) crowded++;
-    }
-  expect_value((uint64_t)crowded, 0, "corr index: runs of 2,048 lines at pitches up to 2^15 fit two ways");
-  for (int k = 0; k < 2048; k++) lines[k] = 0x1FC00 + (uint64_t)k;
-  expect_value((uint64_t)corr_distinct(lines, 2048), 1430, "corr index: 2,048 consecutive lines use 1,430 sets");
-
-  // The set-conflicting list walk, 32 rows 128 KiB apart of 64 lines each
-  for (int k = 0; k < 2048; k++) lines[k] = 0x2004000 + 2048 * (uint64_t)(k % 32) + (uint64_t)(k / 32);
-  expect(corr_crowding(lines, 2048) <= 2, "corr index: the grid of the list walk fits two ways");
-}
-
-// The way of the line's set that holds its tag
-static const successor_t *corr_way(uint64_t line) {
-  const successor_set_t *set = &m.successor[corr_set(line)];
-  for (int w = 0; w < CORR_WAYS; w++)
-    if (set->way[w].valid && set->way[w].tag == corr_tag(line)) return &set->way[w];
-  return NULL;
-}
-
-static int corr_way_of(uint64_t line) {
-  const successor_t *way = corr_way(line);
-  return way ? (int)(way - m.successor[corr_set(line)].way) : -1;
-}
-
-// Pairs of accesses at distance 1 record A, B, C and D, four lines of one set
-// with different tags. Predictions at distance 64 train nothing, so they show
-// that a read leaves mru: C then replaces A, which was read last. Training C
-// again makes it the last written, and D replaces B.
 static void corr_record(uint64_t line, uint64_t successor) {
   touch(PC_P, line, 1);
   touch(PC_P, successor, 1);
@@ -1862,70 +2137,68 @@ static void corr_predictions(int on) {
   corr_forget();
 }
 
+// A and B on both rows of each other take way 0 and way 1 and predict from
+// there. Predictions at distance 64 train nothing and leave the stamps, so
+// C then replaces A, the older.
 static void test_corr_ways(void) {
-  uint64_t a = CORR_BASE + 0x10, b = corr_conflict(a, 1), c = corr_conflict(a, 2), d = corr_conflict(a, 3);
-  uint64_t next = CORR_BASE + 0x400, other = CORR_BASE + 0x600;
-  const successor_set_t *set = &m.successor[corr_set(a)];
-  expect(corr_set(b) == corr_set(a) && corr_set(c) == corr_set(a) && corr_set(d) == corr_set(a), "corr ways: one set");
-  expect(corr_tag(b) != corr_tag(a) && corr_tag(c) != corr_tag(b) && corr_tag(d) != corr_tag(c), "corr ways: four tags");
-  int apart = corr_set(other) != corr_set(a);
-  for (uint64_t i = 0; i < 5; i++) apart &= corr_set(next + i) != corr_set(a);
-  expect(apart, "corr ways: successors in other sets");
+  uint64_t a = CORR_BASE + 0x10, b = corr_partner(a, 1, 1, 1), c = corr_partner(a, 2, 1, 1);
+  uint64_t successors[4];
+  corr_filler_next = 0;
+  for (int i = 0; i < 4; i++) successors[i] = corr_filler(a);
+  uint64_t next[3] = {successors[0], successors[1], successors[2]}, other = successors[3];
 
   start_after_sweep(CORR_ONLY, 1);
   corr_row(0x10201);
-  corr_record(a, next);
-  expect_value((uint64_t)corr_way_of(a), 0, "corr ways: first line allocates way 0");
-  corr_record(b, next + 1);
-  expect_value((uint64_t)corr_way_of(b), 1, "corr ways: second line allocates the invalid way 1");
-  expect_value((uint64_t)set->mru, 1, "corr ways: the allocation sets mru");
+  corr_record(a, next[0]);
+  expect_value((uint64_t)corr_find(a), 0, "corr ways: first line allocates way 0");
+  corr_record(b, next[1]);
+  expect_value((uint64_t)corr_find(b), 1, "corr ways: second line allocates the invalid way 1");
+  uint32_t stamp0 = m.successor[0][corr_row0(a)].stamp, stamp1 = m.successor[1][corr_row1(a)].stamp;
+  uint32_t count = m.corr_count;
+  expect(stamp0 != stamp1, "corr ways: the two writes have their own stamps");
 
   corr_predictions(1);
   touch(PC_P, b, 1);
   idle(CORR_WAIT);
-  expect(issue_from(next + 1, 3, 1) == 0, "corr ways: hit in way 1");
+  expect(issue_from(next[1], 3, 1) == 0, "corr ways: hit in way 1");
   touch(PC_P, a, 1);
   idle(CORR_WAIT);
-  expect(issue_from(next, 3, 1) == 0, "corr ways: hit in way 0");
-  expect_value((uint64_t)set->mru, 1, "corr ways: a prediction leaves mru");
+  expect(issue_from(next[0], 3, 1) == 0, "corr ways: hit in way 0");
+  expect(m.successor[0][corr_row0(a)].stamp == stamp0 && m.successor[1][corr_row1(a)].stamp == stamp1 &&
+             m.corr_count == count,
+         "corr ways: a prediction changes no stamp and not T");
   touch(PC_P, other, 1);
 
   corr_predictions(0);
-  corr_record(c, next + 2);
-  expect_value((uint64_t)corr_way_of(c), 0, "corr ways: a full set replaces the way that is not mru");
-  expect(corr_way(a) == NULL && corr_way(b) != NULL, "corr ways: the line read last is replaced");
-  corr_forget();
-  corr_record(c, next + 3);
-  expect(issue_from(next + 2, 3, 1) == 0, "corr ways: C predicts on its way");
-  expect_value((uint64_t)set->mru, 0, "corr ways: a training hit sets mru");
-  expect(corr_way(c) != NULL && corr_way(c)->succ0 == next + 3 && corr_way(c)->succ1_valid &&
-             corr_way(c)->succ1 == next + 2,
-         "corr ways: a training hit shifts the successors");
-  corr_record(d, next + 4);
-  expect(corr_way_of(d) == 1 && corr_way(b) == NULL && corr_way_of(c) == 0, "corr ways: the next allocation replaces way 1");
-
+  corr_record(c, next[2]);
+  expect(corr_find(c) == 0 && corr_find(a) < 0 && corr_find(b) == 1, "corr ways: C replaces A, trained longer ago");
   corr_predictions(1);
-  touch(PC_P, d, 1);
+  touch(PC_P, c, 1);
   idle(CORR_WAIT);
-  expect_value((uint64_t)outstanding(), 1, "corr ways: the new line predicts");
-  expect(issue_from(next + 4, 3, 1) == 0, "corr ways: with its own successor");
-  touch(PC_P, b, 1);
+  expect(issue_from(next[2], 3, 1) == 0, "corr ways: C predicts from way 0");
+  expect(corr_entry(b) != NULL && corr_entry(b)->succ0 == next[1], "corr ways: B stays in way 1");
+  touch(PC_P, a, 1);
   idle(CORR_WAIT);
   expect_value((uint64_t)outstanding(), 0, "corr ways: the replaced line predicts nothing");
 }
 
-// At distance 1, A, B and C with A and B in one set: B trains A and C trains
-// B, whose write must keep A
+// At distance 1, A, B and C with B on A's way-0 row: B trains A into way 0,
+// and C trains B, which must find that write and take way 1
 static void test_corr_near_write(void) {
-  uint64_t a = CORR_BASE + 0x20, b = corr_conflict(a, 1), c = CORR_BASE + 0x700;
-  start_after_sweep(CORR_ONLY, 1);
-  corr_row(0x10201);
-  touch(PC_P, a, 1);
-  touch(PC_P, b, 1);
-  touch(PC_P, c, 1);
-  idle(10);
-  expect(corr_way(a) != NULL && corr_way(a)->succ0 == b, "corr near write: A keeps its successor");
-  expect(corr_way(b) != NULL && corr_way(b)->succ0 == c, "corr near write: B is written beside A");
+  for (int both = 0; both <= 1; both++) {
+    uint64_t a = CORR_BASE + 0x20, b = corr_partner(a, 1, 1, both), c = CORR_BASE + 0x700;
+    start_after_sweep(CORR_ONLY, 1);
+    corr_row(0x10201);
+    touch(PC_P, a, 1);
+    touch(PC_P, b, 1);
+    touch(PC_P, c, 1);
+    idle(10);
+    expect(corr_entry(a) != NULL && corr_find(a) == 0 && corr_entry(a)->succ0 == b,
+           both ? "corr near write: A keeps its successor, B on both rows" : "corr near write: A keeps its successor");
+    expect(corr_entry(b) != NULL && corr_find(b) == 1 && corr_entry(b)->succ0 == c,
+           both ? "corr near write: B is written into way 1, on both rows"
+                : "corr near write: B is written into way 1");
+  }
 }
 
 // Lines 2^32 apart hit on each other's entry
@@ -1936,7 +2209,7 @@ static void test_corr_wrap(void) {
   touch(PC_P, first, 1);
   touch(PC_P, next, 1);
   idle(10);
-  expect(corr_way(first) != NULL && corr_way(first)->succ0 == next, "corr wrap: the line keeps its successor");
+  expect(corr_entry(first) != NULL && corr_entry(first)->succ0 == next, "corr wrap: the line keeps its successor");
   corr_forget();
   touch(PC_P, far, 1);
   idle(CORR_WAIT);
@@ -1945,18 +2218,21 @@ static void test_corr_wrap(void) {
 }
 
 // A 2,048-node list in the lines from 0x1FC00 to 0x203FF (byte addresses
-// 0x7F0000 to 0x80FFFF) keeps every node, at most two of them in a set
+// 0x7F0000 to 0x80FFFF), walked by the engine in random order, keeps the
+// successors that the table alone keeps for the same walk
 static void test_corr_straddle(void) {
   static uint64_t nodes[2048];
   uint64_t state = 0x9E3779B97F4A7C15ull;
   for (int i = 0; i < 2048; i++) nodes[i] = 0x1FC00 + (uint64_t)i;
-  for (int i = 2047; i > 0; i--) {
-    int j = (int)(corr_random(&state) % (uint64_t)(i + 1));
-    uint64_t swap = nodes[i];
-    nodes[i] = nodes[j];
-    nodes[j] = swap;
+  corr_shuffle(nodes, 2048, &state);
+  int alone = 0;
+  corr_clear();
+  for (int i = 0; i <= 2048; i++) corr_step(nodes[i % 2048]);
+  for (int i = 0; i < 2048; i++) {
+    const successor_t *entry = corr_entry(nodes[i]);
+    alone += entry != NULL && entry->succ0 == nodes[(i + 1) % 2048];
   }
-  expect(corr_crowding(nodes, 2048) <= 2, "corr straddle: at most two nodes in a set");
+
   start_after_sweep(CORR_ONLY, 1);
   corr_row(0x10201);
   for (int i = 0; i < 2048; i++) {
@@ -1967,19 +2243,20 @@ static void test_corr_straddle(void) {
   idle(10);
   int kept = 0;
   for (int i = 0; i < 2048; i++) {
-    const successor_t *way = corr_way(nodes[i]);
-    if (way != NULL && way->succ0 == nodes[(i + 1) % 2048]) kept++;
+    const successor_t *entry = corr_entry(nodes[i]);
+    if (entry != NULL && entry->succ0 == nodes[(i + 1) % 2048]) kept++;
   }
-  expect_value((uint64_t)kept, 2048, "corr straddle: every node keeps its successor");
+  printf("corr straddle: %d of 2048 nodes keep their successor after one walk\n", kept);
+  expect(alone > 1024 && kept == alone, "corr straddle: the engine keeps what the table alone keeps");
 }
 
-// P and M share an index with different tags, N shares P's index and tag
+// M is on both rows of P with other tags, and N has P's indices and tags
 static void test_corr_same_index(void) {
-  uint64_t p = 0x600123, mline = corr_conflict(p, 1), n = corr_alias(p), y = 0x700000;
-  expect_value(corr_index(mline), corr_index(p), "same index: M aliases P");
-  expect(corr_tag(mline) != corr_tag(p), "same index: M and P differ in tag");
-  expect_value(corr_index(n), corr_index(p), "same index: N aliases P");
-  expect_value(corr_tag(n), corr_tag(p), "same index: N has P's tag");
+  uint64_t p = 0x600123, mline = corr_partner(p, 1, 1, 1), n = corr_alias(p), y = 0x700000;
+  expect(corr_tag0(mline) != corr_tag0(p) && corr_tag1(mline) != corr_tag1(p), "same index: M and P differ in tag");
+  expect(corr_index0(n) == corr_index0(p) && corr_tag0(n) == corr_tag0(p) && corr_index1(n) == corr_index1(p) &&
+             corr_tag1(n) == corr_tag1(p),
+         "same index: N has P's indices and tags");
   start_after_sweep(CORR_ONLY, 1);
   corr_row(0x10201);
   touch(PC_P, mline, 1);
@@ -1992,6 +2269,23 @@ static void test_corr_same_index(void) {
   expect_value((uint64_t)outstanding(), 2, "same index: M predicts, then N sees M's training");
   expect(issue_from(y, 3, 1) == 0, "same index: M predicted before its own training write");
   expect(issue_from(mline, 3, 1) == 0, "same index: N predicts M");
+  expect(corr_find(mline) == 0 && corr_find(p) == 1, "same index: P takes way 1 beside M");
+}
+
+// Reset and flush set T to 0 and empty the history
+static void test_corr_flush_count(void) {
+  start_after_sweep(CORR_ONLY, 1);
+  corr_row(0x10201);
+  expect(m.corr_count == 0 && m.corr_history_count == 0, "corr count: T is 0 after reset");
+  for (uint64_t i = 0; i < 5; i++) {
+    touch(PC_P, CORR_BASE + 0x40 + i, 1);
+    idle(2);
+  }
+  idle(10);
+  expect_value(m.corr_count, 4, "corr count: four training writes");
+  write_cycle(0x00C, 0x1);
+  idle(2);
+  expect(m.corr_count == 0 && m.corr_history_count == 0, "corr count: a flush sets T to 0 and empties the history");
 }
 
 // Leave cycles: 2 slots at distance 1, 3 at distance 64. The third leaves
@@ -2110,7 +2404,7 @@ static void test_sweep(void) {
   idle(2043 - 1);
   touch(PC_P, CORR_BASE, 1);
   touch(PC_P, CORR_BASE + 64, 1);
-  expect_read(0x2D0, 1, "sweep: correlation drops until cycle 2047, one set a cycle");
+  expect_read(0x2D0, 1, "sweep: correlation drops until cycle 2047, one row of each way a cycle");
   idle(40);
   expect_read(0x010, 0, "sweep: STATUS bit 8 clear after both sweeps");
 
@@ -2679,7 +2973,7 @@ static void test_table_sizes(void) {
   idle(CORR_SWEEP_CYCLES - 5 - 1);
   touch(PC_P, CORR_BASE, 1);
   touch(PC_P, CORR_BASE + 64, 1);
-  expect_read(0x2D0, 1, "sizes: the correlation sweep takes one cycle per set");
+  expect_read(0x2D0, 1, "sizes: the correlation sweep takes one cycle per row");
   start(0);
   idle(SWEEP_LONGEST - 12);
   expect_read(0x010, SWEEP_BIT, "sizes: the longer sweep runs");
@@ -2931,15 +3225,18 @@ int main(void) {
   if (FULL_SIZES) test_spatial_apply();  // 64 fillers, whose writes alias in 64 pattern entries
   if (FULL_SIZES) test_spatial_due_sampling();  // 64 fillers, whose writes alias in 64 pattern entries
   test_corr_index();
+  test_corr_stamps();
+  if (FULL_SIZES) test_corr_list_properties();  // lists of 2,048 lines in 64 entries
   test_corr_ways();
   test_corr_near_write();
   test_corr_wrap();
   if (FULL_SIZES) test_corr_straddle();  // 2,048 nodes in 64 entries
   if (FULL_SIZES) test_corr_distance();  // distance 64, beyond the 8-line history
   test_corr_same_index();
-  if (FULL_SIZES) test_corr_exit();  // distance 64, and lines 64 apart share a set and a tag
+  test_corr_flush_count();
+  if (FULL_SIZES) test_corr_exit();  // distance 64, beyond the 8-line history
   test_corr_due();
-  if (FULL_SIZES) test_corr_due_sampling();  // lines 256 apart share a set and a tag
+  test_corr_due_sampling();
   if (FULL_SIZES) test_sweep();  // sweeps of 2,048 cycles
   if (FULL_SIZES) test_covered_footprint();  // 64 fillers, whose writes alias in 64 pattern entries
   if (FULL_SIZES) test_covered_intake();  // 8-entry intake FIFO
