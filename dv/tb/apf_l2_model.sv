@@ -217,6 +217,21 @@ package apf_l2_pkg;
       return slot;
     endfunction
 
+    // Empties the tag array, as the traffic of other cores would, and reports every line still
+    // marked as evicted unused. Only an L2 with no miss open may be emptied.
+    function void evict_all();
+      if (mshrs.size() != 0) fail("lines evicted while a miss is open");
+      foreach (tag_valid[slot]) begin
+        if (tag_valid[slot] && tag_mark[slot]) begin
+          evicted_unused++;
+          usage_event(FbEvictUnused, tag_line[slot], tag_source[slot], tag_request[slot]);
+        end
+        tag_valid[slot] = 0;
+        tag_mark[slot] = 0;
+        tag_request[slot] = -1;
+      end
+    endfunction
+
     function void finish_request(apf_l2_prefetch request);
       if (fill_done_seen.exists(request.id)) fail($sformatf("second fill done for line %h", request.line));
       fill_done_seen[request.id] = 1;

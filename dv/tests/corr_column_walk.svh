@@ -1,8 +1,8 @@
 // A column of 2,048 rows 64 KiB apart, walked four times with the correlation engine alone at a
-// static distance of 16. The rows lie 1,024 lines apart, and such a run puts at most two rows in
-// a successor set. Every row is then proposed once in each pass after the first, the first 16
-// rows of a pass by the last 16 of the pass before. The rows fall in two L2 sets, so every pass
-// misses without prefetching.
+// static distance of 16. The rows lie 1,024 lines apart, and way 0 gives each of them an entry
+// of its own, because its index folds line bits 21:11 onto the low bits. Every row is then
+// proposed once in each pass after the first, the first 16 rows of a pass by the last 16 of the
+// pass before. The rows fall in two L2 sets, so every pass misses without prefetching.
 task automatic corr_column_run(input string name, input bit enabled, input int rows,
                                input int passes, output longint issued[logic [LineW-1:0]],
                                output longint misses, output longint hits);
@@ -67,8 +67,8 @@ task automatic test_corr_column_walk();
   end
   coverage = perf_ratio(hits, base_misses);
   $display(
-      "figure: corr_column_walk %0d rows at 64 KiB on %0d successor sets, %0d passes: %0d rows proposed in every later pass, later-pass coverage %0.3f (%0d prefetch hits over %0d misses of the disabled run)",
-      Rows, corr_sets_used(rows), Passes, Rows - short_rows, coverage, hits, base_misses);
+      "figure: corr_column_walk %0d rows at 64 KiB on %s, %0d passes: %0d rows proposed in every later pass, later-pass coverage %0.3f (%0d prefetch hits over %0d misses of the disabled run)",
+      Rows, corr_entries_text(rows), Passes, Rows - short_rows, coverage, hits, base_misses);
   if (short_rows != 0)
     test_fail($sformatf(
               "%0d of %0d rows not proposed once in each of the %0d later passes",

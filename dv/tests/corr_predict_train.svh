@@ -1,10 +1,29 @@
+// Two lines of one L2 set that share both successor entries, found as a repeat among random
+// lines of the set
+task automatic corr_entry_pair(input logic [LineW-1:0] set_line, output logic [LineW-1:0] first,
+                               output logic [LineW-1:0] second);
+  logic [LineW-1:0] seen[int];
+  forever begin
+    logic [LineW-1:0] line = LineW'((longint'(rng.range(
+        1, (1 << 21) - 1
+    )) << 11)) | (set_line & LineW'(11'h7FF));
+    int key = corr_row_of(0, line) * CorrRows + corr_row_of(1, line);
+    if (seen.exists(key) && seen[key] != line) begin
+      first  = seen[key];
+      second = line;
+      return;
+    end
+    seen[key] = line;
+  end
+endtask
+
 task automatic test_corr_predict_train();
   logic [LineW-1:0] chain[$];
   logic [LineW-1:0] walk [$];
   logic [LineW-1:0] x, y, x_alias;
   int first_access, first_issue;
   int position;
-  bit same_set;
+  bit same_entries;
 
   l2.memory_latency = 30;
   engine_alone(EngCorr, 0);
@@ -12,28 +31,23 @@ task automatic test_corr_predict_train();
   eng_sweep_done();
   set_exact(1);
 
-  // Y shares X's set with another tag, X_ALIAS shares both set and tag with X, and all of them
-  // sit in one L2 set with the chain, so every pass misses. X is a chain line whose set no
-  // other chain line takes, Y is found by stepping 128 KiB at a time, and X_ALIAS lies 2^32
-  // lines on, where the product is the same.
-  corr_chain(line_of(52'h0_8000_0000) + 46'h15, 37, chain);
-  position = -1;
-  for (int tries = 0; tries < 100 && position < 0; tries++) begin
-    int candidate = rng.range(4, 30);
-    bit shared = 0;
-    foreach (chain[i])
-    if (i != candidate && corr_slot(chain[i]) == corr_slot(chain[candidate])) shared = 1;
-    if (!shared) position = candidate;
+  // Y shares both of X's entries with other tags, so X takes way 0 and Y way 1, and X_ALIAS
+  // lies 2^32 lines on, where both indices and tags repeat. All of them sit in one L2 set with
+  // the chain, so every pass misses, and the other chain lines take entries of their own.
+  corr_entry_pair(line_of(52'h0_8000_0000) + 46'h15, x, y);
+  corr_spread_lines(x, x, 36, chain);
+  position = rng.range(4, 30);
+  chain.insert(position, x);
+  x_alias = x + (LineW'(1) << 32);
+  same_entries = 1;
+  for (int way = 0; way < CorrWays; way++) begin
+    if (corr_row_of(way, y) != corr_row_of(way, x) || corr_tag_of(way, y) == corr_tag_of(way, x))
+      same_entries = 0;
+    if (corr_row_of(way, x_alias) != corr_row_of(way, x) ||
+        corr_tag_of(way, x_alias) != corr_tag_of(way, x))
+      same_entries = 0;
   end
-  if (position < 0) test_fail("every chain line shares its set with another");
-  x = chain[position];
-  y = x;
-  for (int step = 64; step < 1 << 20 && y == x; step++)
-    if (corr_slot(x + LineW'(step) * 46'h800) == corr_slot(x)) y = x + LineW'(step) * 46'h800;
-  x_alias  = x + (LineW'(1) << 32);
-  same_set = corr_slot(y) == corr_slot(x) && corr_slot(x_alias) == corr_slot(x);
-  if (!same_set || y == x || corr_tag(y) == corr_tag(x) || corr_tag(x_alias) != corr_tag(x))
-    test_fail("the lines of one set are built wrong");
+  if (!same_entries || y[10:0] != x[10:0]) test_fail("the lines of one entry are built wrong");
   foreach (chain[i]) begin
     walk.push_back(chain[i]);
     if (i == position) walk = {walk, y, x_alias};

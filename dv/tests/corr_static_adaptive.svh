@@ -1,20 +1,3 @@
-// Random lines of one L2 set, each in a successor set of its own and none in the set of the
-// other line given, so that no successor set holds two of these lines.
-task automatic corr_spread_lines(input logic [LineW-1:0] set_line, input logic [LineW-1:0] pad_line,
-                                 input int count, output logic [LineW-1:0] lines[$]);
-  bit taken[int];
-  taken[corr_slot(pad_line)] = 1;
-  lines.delete();
-  while (lines.size() < count) begin
-    logic [LineW-1:0] line = LineW'((longint'(rng.range(
-        1, (1 << 17) - 1
-    )) << 11)) | (set_line & LineW'(11'h7FF));
-    if (taken.exists(corr_slot(line))) continue;
-    taken[corr_slot(line)] = 1;
-    lines.push_back(line);
-  end
-endtask
-
 // Probes are chain lines that no earlier probe names as a successor and that name no earlier
 // probe, so that none of them is prefetched before it is probed.
 function automatic void corr_sa_probes(input logic [LineW-1:0] first_order[$],

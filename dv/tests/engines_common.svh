@@ -2,9 +2,9 @@
 localparam int unsigned EngSweepBit = 8;  // STATUS, table sweep running
 localparam int unsigned EngPatternDropCounter = 'h31C;
 localparam int CorrWays = 2;
-localparam int CorrSets = DefaultCfg.CorrEntries / CorrWays;
+localparam int CorrRows = DefaultCfg.CorrEntries / CorrWays;  // entries of each way
 localparam int SpatialSweepCycles = DefaultCfg.PatternEntries;  // one entry a cycle
-localparam int CorrSweepCycles = CorrSets;  // one set a cycle
+localparam int CorrSweepCycles = CorrRows;  // one row of each way a cycle
 localparam int TableSweepCycles = SpatialSweepCycles > CorrSweepCycles ? SpatialSweepCycles :
     CorrSweepCycles;
 localparam int CorrHistoryDepth = DefaultCfg.CorrHistory;
@@ -195,7 +195,8 @@ task automatic spatial_replay(
 endtask
 
 // CORRELATION REFERENCE
-// The successor table and history of the specification, fed with the accesses the engine takes.
+// The skewed successor table and history of the specification, fed with the accesses the
+// engine takes. Entries are kept by way and index.
 localparam logic [31:0] CorrMultiplier = 32'h3BFB_A091;
 localparam logic [31:0] CorrInverse = 32'h621C_2071;  // CorrMultiplier * CorrInverse = 1
 
@@ -205,32 +206,78 @@ typedef struct {
   logic [LineW-1:0] succ0;
   bit               succ1_valid;
   logic [LineW-1:0] succ1;
+  logic [7:0]       stamp;
 } corr_entry_t;
 
-typedef struct {
-  corr_entry_t way[CorrWays];
-  int          mru;
-} corr_set_t;
-
-corr_set_t             corr_table  [int];
-logic      [LineW-1:0] corr_history[$];  // newest first
-logic      [LineW-1:0] corr_recent [$];  // recent-issue filter, oldest first
+corr_entry_t             corr_table   [int];  // by corr_key
+logic        [      7:0] corr_count;  // training writes modulo 256
+logic        [LineW-1:0] corr_history [$];  // newest first
+logic        [LineW-1:0] corr_recent  [$];  // recent-issue filter, oldest first
 
 function automatic logic [31:0] corr_product(input logic [LineW-1:0] line);
   return line[31:0] * CorrMultiplier;
 endfunction
 
-function automatic int corr_index(input logic [LineW-1:0] line);
+function automatic int corr_index0(input logic [LineW-1:0] line);
+  logic [10:0] index = line[10:0] ^ line[15:5] ^ line[21:11] ^ {1'b0, line[31:22]};
+  return int'(index);
+endfunction
+
+function automatic logic [20:0] corr_tag0(input logic [LineW-1:0] line);
+  return line[31:11];
+endfunction
+
+function automatic int corr_index1(input logic [LineW-1:0] line);
   logic [31:0] product = corr_product(line);
   return int'(product[31:21]);
 endfunction
 
-function automatic logic [20:0] corr_tag(input logic [LineW-1:0] line);
+function automatic logic [20:0] corr_tag1(input logic [LineW-1:0] line);
   logic [31:0] product = corr_product(line);
   return product[20:0];
 endfunction
 
-// Another line of the same set, whose product differs in the tag bits of flip
+// A reduced table keeps the low bits of each index and the full tags
+function automatic int corr_row_of(input int way, input logic [LineW-1:0] line);
+  return (way == 0 ? corr_index0(line) : corr_index1(line)) % CorrRows;
+endfunction
+
+function automatic logic [20:0] corr_tag_of(input int way, input logic [LineW-1:0] line);
+  return way == 0 ? corr_tag0(line) : corr_tag1(line);
+endfunction
+
+// The entry a line can take in one way
+function automatic int corr_key(input int way, input logic [LineW-1:0] line);
+  return way * CorrRows + corr_row_of(way, line);
+endfunction
+
+// The entry of a line in one way, invalid when the way has never been written there
+function automatic corr_entry_t corr_held(input int way, input logic [LineW-1:0] line);
+  int key = corr_key(way, line);
+  return corr_table.exists(key) ? corr_table[key] : '{default: '0};
+endfunction
+
+// The way that holds the line, way 0 first, or -1
+function automatic int corr_find(input logic [LineW-1:0] line);
+  for (int way = 0; way < CorrWays; way++) begin
+    corr_entry_t entry = corr_held(way, line);
+    if (entry.valid && entry.tag == corr_tag_of(way, line)) return way;
+  end
+  return -1;
+endfunction
+
+// An invalid entry, way 0 first, else the one trained longer ago, way 1 on a tie
+function automatic int corr_victim(input logic [LineW-1:0] line);
+  corr_entry_t first = corr_held(0, line);
+  corr_entry_t second = corr_held(1, line);
+  logic [7:0] age0 = corr_count - first.stamp;
+  logic [7:0] age1 = corr_count - second.stamp;
+  if (!first.valid) return 0;
+  if (!second.valid) return 1;
+  return age0 > age1 ? 0 : 1;
+endfunction
+
+// Another line with the same way-1 entry, whose product differs in the tag bits of flip
 function automatic logic [LineW-1:0] corr_conflict(input logic [LineW-1:0] line,
                                                    input logic [20:0] flip);
   logic [31:0] product = corr_product(line) ^ 32'(flip);
@@ -238,22 +285,55 @@ function automatic logic [LineW-1:0] corr_conflict(input logic [LineW-1:0] line,
   return {line[LineW-1:32], low};
 endfunction
 
-// A reduced table keeps the low bits of the index
-function automatic int corr_slot(input logic [LineW-1:0] line);
-  return corr_index(line) % CorrSets;
+// The lines that share both entries of a line, taken in the order of the way-1 tag flips.
+// Returns the skip-th of them whose L2 set differs from the line's, or the line itself.
+function automatic logic [LineW-1:0] corr_alias(input logic [LineW-1:0] line, input int skip);
+  for (int flip = 1; flip < 1 << 21; flip++) begin
+    logic [LineW-1:0] alias_line = corr_conflict(line, 21'(flip));
+    if (corr_row_of(0, alias_line) != corr_row_of(0, line) || alias_line[10:0] == line[10:0])
+      continue;
+    if (skip == 0) return alias_line;
+    skip--;
+  end
+  return line;
 endfunction
 
-// The way of the line's set that holds its tag, way 0 first, or -1
-function automatic int corr_way(input logic [LineW-1:0] line);
-  int slot = corr_slot(line);
-  if (!corr_table.exists(slot)) return -1;
-  for (int w = 0; w < CorrWays; w++)
-  if (corr_table[slot].way[w].valid && corr_table[slot].way[w].tag == corr_tag(line)) return w;
-  return -1;
+// Takes both entries of a line when neither is taken yet, and tells whether it did
+function automatic bit corr_take_entries(input logic [LineW-1:0] line, ref bit taken[int]);
+  for (int way = 0; way < CorrWays; way++) if (taken.exists(corr_key(way, line))) return 0;
+  for (int way = 0; way < CorrWays; way++) taken[corr_key(way, line)] = 1;
+  return 1;
 endfunction
+
+// Entries of each way that a set of lines can take, for the figures
+function automatic string corr_entries_text(input logic [LineW-1:0] lines[$]);
+  bit way0[int];
+  bit way1[int];
+  foreach (lines[i]) begin
+    way0[corr_row_of(0, lines[i])] = 1;
+    way1[corr_row_of(1, lines[i])] = 1;
+  end
+  return $sformatf("%0d way-0 and %0d way-1 entries", way0.size(), way1.size());
+endfunction
+
+// Random lines of the L2 set of set_line. No two of them, and none of them and pad_line, share
+// an entry of either way, so each line keeps the entry it takes.
+task automatic corr_spread_lines(input logic [LineW-1:0] set_line, input logic [LineW-1:0] pad_line,
+                                 input int count, output logic [LineW-1:0] lines[$]);
+  bit taken[int];
+  void'(corr_take_entries(pad_line, taken));
+  lines.delete();
+  while (lines.size() < count) begin
+    logic [LineW-1:0] line = LineW'((longint'(rng.range(
+        1, (1 << 17) - 1
+    )) << 11)) | (set_line & LineW'(11'h7FF));
+    if (corr_take_entries(line, taken)) lines.push_back(line);
+  end
+endtask
 
 function automatic void corr_ref_clear();
   corr_table.delete();
+  corr_count = '0;
   corr_history.delete();
   corr_recent.delete();
 endfunction
@@ -261,13 +341,12 @@ endfunction
 function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int distance,
                                        input int degree, output logic [LineW-1:0] cands[$]);
   corr_entry_t entry;
-  corr_set_t   set;
-  int          way = corr_way(line);
+  int          way = corr_find(line);
 
   // predict
   cands.delete();
   if (way >= 0) begin
-    entry = corr_table[corr_slot(line)].way[way];
+    entry = corr_table[corr_key(way, line)];
     cands.push_back(entry.succ0);
     if (degree >= 2 && entry.succ1_valid && entry.succ1 != entry.succ0)
       cands.push_back(entry.succ1);
@@ -276,25 +355,22 @@ function automatic void corr_ref_apply(input logic [LineW-1:0] line, input int d
   // train
   if (corr_history.size() >= distance) begin
     logic [LineW-1:0] previous = corr_history[distance-1];
-    int slot = corr_slot(previous);
-    way = corr_way(previous);
-    set = corr_table.exists(slot) ? corr_table[slot] : '{default: '0};
+    way = corr_find(previous);
     if (way >= 0) begin
-      entry = set.way[way];
+      entry = corr_table[corr_key(way, previous)];
       if (entry.succ0 != line) begin
         entry.succ1 = entry.succ0;
         entry.succ1_valid = 1;
         entry.succ0 = line;
       end
     end else begin
-      if (!set.way[0].valid) way = 0;
-      else if (!set.way[1].valid) way = 1;
-      else way = 1 - set.mru;
-      entry = '{valid: 1, tag: corr_tag(previous), succ0: line, succ1_valid: 0, succ1: '0};
+      way = corr_victim(previous);
+      entry = '{valid: 1, tag: corr_tag_of(way, previous), succ0: line, succ1_valid: 0, succ1: '0,
+                stamp: '0};
     end
-    set.way[way] = entry;
-    set.mru = way;
-    corr_table[slot] = set;
+    entry.stamp = corr_count;
+    corr_count++;
+    corr_table[corr_key(way, previous)] = entry;
   end
   corr_history.push_front(line);
   if (corr_history.size() > CorrHistoryDepth) void'(corr_history.pop_back());

@@ -35,16 +35,6 @@ task automatic evicted_check_tokens(input string where);
               ));
 endtask
 
-// Another line of the loop line's successor set, with another tag and in another L2 set. Each
-// step flips other tag bits of the product, so the aliases of the loop differ.
-function automatic logic [LineW-1:0] evicted_alias(input logic [LineW-1:0] line, input int step);
-  for (int flip = step; flip < 1 << 21; flip += 128) begin
-    logic [LineW-1:0] alias_line = corr_conflict(line, 21'(flip));
-    if (alias_line[10:0] != line[10:0]) return alias_line;
-  end
-  return line;
-endfunction
-
 task automatic evicted_train(input int engine, input int step, input logic [PaW-1:0] base,
                              input logic [LineW-1:0] corr_lines[$]);
   case (engine)
@@ -103,13 +93,13 @@ task automatic evicted_replace(input int engine, input logic [PaW-1:0] base,
       direct_access(64'h8004_2000, base + 52'h40_0000 + PaW'(k) * 52'h1000, 1);
       direct_gap(2);
     end
-    // Two lines of the same successor set with other tags, each followed by a new line, take
-    // both ways of the set, so the second replaces the entry of the loop line whichever way was
-    // written last. They sit in other L2 sets, so the filled lines of the loop stay.
+    // Two lines that share both entries of a loop line, each followed by a new line. The loop
+    // line holds way 0, the first alias takes way 1, and the second replaces the loop line,
+    // whose stamp is the older. They sit in other L2 sets, so the filled lines of the loop stay.
     default:
     foreach (corr_lines[i])
       for (int k = 1; k <= 2; k++) begin
-        direct_access(evicted_fresh_pc(), {evicted_alias(corr_lines[i], 2 * i + k), 6'h0}, 1);
+        direct_access(evicted_fresh_pc(), {corr_alias(corr_lines[i], k - 1), 6'h0}, 1);
         direct_gap(3);
         direct_access(evicted_fresh_pc(), base + 52'h60_0000 + PaW'(2 * i + k) * 52'h1_0040, 1);
         direct_gap(3);

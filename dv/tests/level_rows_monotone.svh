@@ -53,16 +53,13 @@ endtask
 // The first pass walks blocks of D trigger lines followed by their D A lines, the second the
 // same with B lines, so each trigger line's entry holds B as succ0 and A as succ1 whatever D
 // is. The trigger phase then walks the trigger lines alone. All lines sit in one L2 set, so
-// every access misses, and each has a successor set of its own.
+// every access misses, and no two of them share an entry of either way.
 task automatic rows_corr_lines(input int count, output logic [LineW-1:0] lines[$]);
-  bit set_taken[int];
+  bit taken[int];
   lines.delete();
   while (lines.size() < count) begin
     logic [LineW-1:0] line = LineW'((longint'(rng.range(16, (1 << 17) - 1)) << 11) | 11'h2A7);
-    int set = corr_slot(line);
-    if (set_taken.exists(set)) continue;
-    set_taken[set] = 1;
-    lines.push_back(line);
+    if (corr_take_entries(line, taken)) lines.push_back(line);
   end
 endtask
 

@@ -1,6 +1,6 @@
 // A 2,048-node list at random lines of a 64 MiB pool. The nodes lie on 64 random L2 sets, 32 in
 // each, so the second pass misses without prefetching, and line bits 19:11 are random, so the
-// nodes fill the successor sets as random keys do.
+// nodes fill the successor entries as random keys do.
 task automatic corr_random_nodes(input logic [LineW-1:0] pool_first, input int count,
                                  output logic [LineW-1:0] nodes[$]);
   localparam int L2Sets = 64;
@@ -44,8 +44,8 @@ task automatic test_perf_list_random();
   corr_list_run("random pool", order, 1, enabled);
   coverage = list_walk_coverage(enabled, baseline);
   $display(
-      "figure: perf_list_random %0d nodes in 64 MiB on %0d successor sets: second pass coverage %0.3f (%0d prefetch hits, %0d of them late, over %0d baseline misses), target %0.2f",
-      Nodes, corr_sets_used(order), coverage, enabled.pass_hits, enabled.pass_late,
+      "figure: perf_list_random %0d nodes in 64 MiB on %s: second pass coverage %0.3f (%0d prefetch hits, %0d of them late, over %0d baseline misses), target %0.2f",
+      Nodes, corr_entries_text(order), coverage, enabled.pass_hits, enabled.pass_late,
       baseline.pass_primary, Target);
 
   if (baseline.pass_primary < Nodes * 9 / 10)

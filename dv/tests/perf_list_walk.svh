@@ -31,17 +31,11 @@ function automatic string list_walk_text(input int nodes, input eng_perf_t enabl
   );
 endfunction
 
-// Successor sets that a list's nodes take
-function automatic int corr_sets_used(input logic [LineW-1:0] nodes[$]);
-  bit used[int];
-  foreach (nodes[i]) used[corr_slot(nodes[i])] = 1;
-  return used.size();
-endfunction
-
 // The list walked twice in one order, one access every fourth cycle, with the second-pass
-// figures taken by the monitor of the performance runs.
+// figures taken by the monitor of the performance runs. A list that fits in the L2 sets
+// empty_l2, and the L2 is emptied between the passes, so that its second pass misses.
 task automatic corr_list_run(input string name, input logic [LineW-1:0] order[$], input bit enabled,
-                             output eng_perf_t result);
+                             output eng_perf_t result, input bit empty_l2 = 0);
   localparam logic [PcW-1:0] WalkPc = 64'h0000_0000_800D_0040;
   perf_fresh(60);
   eng_pass_length = order.size();
@@ -53,11 +47,18 @@ task automatic corr_list_run(input string name, input logic [LineW-1:0] order[$]
   if (!enabled) reg_write(RegCtrl, CtrlReset & ~32'h1);
   eng_sweep_done();
   set_exact(enabled);
-  for (int pass = 0; pass < 2; pass++)
+  for (int pass = 0; pass < 2; pass++) begin
+    if (pass > 0 && empty_l2) begin
+      wait_traffic_done();
+      wait_idle();
+      l2.evict_all();
+      wait_idle();
+    end
     foreach (order[i]) begin
       direct_access(WalkPc, {order[i], 6'h0}, 1);
       direct_gap(3);
     end
+  end
   wait_traffic_done();
   wait_idle();
   if (enabled) check_exact_clean();
@@ -81,47 +82,34 @@ task automatic corr_list_run(input string name, input logic [LineW-1:0] order[$]
 endtask
 
 task automatic test_perf_list_walk();
-  localparam int SmallNodes = 2048;
-  localparam int LargeNodes = 40000;
-  localparam real SmallTarget = 0.50;
-  eng_perf_t small_on, small_off, large_on, large_off;
-  real bound = 4096.0 / real'(LargeNodes);
-  logic [LineW-1:0] small_nodes[$];
+  localparam int Nodes = 2048;
+  localparam real Target = 0.50;
+  eng_perf_t enabled, baseline;
+  logic [LineW-1:0] nodes[$];
 
-  watchdog_cycles = 60_000_000;
+  watchdog_cycles = 2_000_000;
   eng_record = 0;
 
   // Nodes 128 KiB apart on 2 MiB pages fill 64 sets of the L2 with 32 lines each, so the
   // second pass misses in every set without prefetching.
-  eng_perf_trace("list_walk_2048", 1, 1, SmallNodes, small_on);
-  foreach (perf_line_seen[line]) small_nodes.push_back(line);
-  eng_perf_trace("list_walk_2048", 1, 0, SmallNodes, small_off);
-  eng_perf_trace($sformatf("list_walk_%0d", LargeNodes), 1, 1, LargeNodes, large_on);
-  eng_perf_trace($sformatf("list_walk_%0d", LargeNodes), 1, 0, LargeNodes, large_off);
+  eng_perf_trace("list_walk_2048", 1, 1, Nodes, enabled);
+  foreach (perf_line_seen[line]) nodes.push_back(line);
+  eng_perf_trace("list_walk_2048", 1, 0, Nodes, baseline);
 
-  $display("figure: perf_list_walk %s, on %0d successor sets | %s, bound 4096 / nodes %0.3f",
-           list_walk_text(SmallNodes, small_on, small_off), corr_sets_used(small_nodes),
-           list_walk_text(LargeNodes, large_on, large_off), bound);
+  $display("figure: perf_list_walk %s, on %s", list_walk_text(Nodes, enabled, baseline),
+           corr_entries_text(nodes));
 
-  if (small_off.pass_primary < SmallNodes * 9 / 10)
+  if (baseline.pass_primary < Nodes * 9 / 10)
     test_fail($sformatf(
-              "the baseline second pass missed %0d times for %0d nodes",
-              small_off.pass_primary,
-              SmallNodes
+              "the baseline second pass missed %0d times for %0d nodes", baseline.pass_primary, Nodes
               ));
-  if (large_off.pass_primary < LargeNodes * 9 / 10)
-    test_fail($sformatf(
-              "the baseline second pass missed %0d times for %0d nodes",
-              large_off.pass_primary,
-              LargeNodes
-              ));
-  if (list_walk_coverage(small_on, small_off) < SmallTarget)
+  if (list_walk_coverage(enabled, baseline) < Target)
     test_fail($sformatf(
               "second pass coverage %0.3f of the %0d-node list, below %0.2f",
               list_walk_coverage(
-                  small_on, small_off
+                  enabled, baseline
               ),
-              SmallNodes,
-              SmallTarget
+              Nodes,
+              Target
               ));
 endtask

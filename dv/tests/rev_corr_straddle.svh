@@ -70,9 +70,9 @@ task automatic test_rev_corr_straddle();
   straddle_coverage = list_walk_coverage(straddle_on, straddle_off);
   lower_coverage = list_walk_coverage(lower_on, lower_off);
   $display(
-      "figure: rev_corr_straddle %0d nodes straddling 8 MiB on %0d successor sets: second pass coverage %0.3f (%0d prefetch hits over %0d baseline misses), target %0.2f | one pool lower on %0d sets: %0.3f (%0d over %0d)",
-      Nodes, corr_sets_used(straddle), straddle_coverage, straddle_on.pass_hits,
-      straddle_off.pass_primary, Target, corr_sets_used(lower), lower_coverage, lower_on.pass_hits,
+      "figure: rev_corr_straddle %0d nodes straddling 8 MiB on %s: second pass coverage %0.3f (%0d prefetch hits over %0d baseline misses), target %0.2f | one pool lower on %s: %0.3f (%0d over %0d)",
+      Nodes, corr_entries_text(straddle), straddle_coverage, straddle_on.pass_hits,
+      straddle_off.pass_primary, Target, corr_entries_text(lower), lower_coverage, lower_on.pass_hits,
       lower_off.pass_primary);
 
   if (straddle.size() != Nodes) test_fail($sformatf("%0d nodes placed", straddle.size()));

@@ -64,6 +64,8 @@
 `include "cov_stride_threshold.svh"
 `include "cov_stale_feedback.svh"
 `include "perf_list_walk.svh"
+`include "perf_list_large.svh"
+`include "perf_list_packed.svh"
 `include "perf_kernels.svh"
 `include "regs_common.svh"
 `include "range_common.svh"
@@ -162,6 +164,8 @@ task automatic run_test(input string name);
     "cov_stride_threshold": test_cov_stride_threshold();
     "cov_stale_feedback": test_cov_stale_feedback();
     "perf_list_walk": test_perf_list_walk();
+    "perf_list_large": test_perf_list_large();
+    "perf_list_packed": test_perf_list_packed();
     "perf_kernels": test_perf_kernels();
     "regs_reset": test_regs_reset();
     "regs_fields": test_regs_fields();

@@ -1,0 +1,20 @@
+// A list larger than the L2, walked twice. Its second pass has no target, and the figure gives
+// the bound 4096 / nodes that the successor table sets.
+task automatic test_perf_list_large();
+  localparam int Nodes = 40000;
+  eng_perf_t enabled, baseline;
+  real bound = 4096.0 / real'(Nodes);
+
+  watchdog_cycles = 30_000_000;
+  eng_record = 0;
+  eng_perf_trace($sformatf("list_walk_%0d", Nodes), 1, 1, Nodes, enabled);
+  eng_perf_trace($sformatf("list_walk_%0d", Nodes), 1, 0, Nodes, baseline);
+
+  $display("figure: perf_list_large %s, bound 4096 / nodes %0.3f",
+           list_walk_text(Nodes, enabled, baseline), bound);
+
+  if (baseline.pass_primary < Nodes * 9 / 10)
+    test_fail($sformatf(
+              "the baseline second pass missed %0d times for %0d nodes", baseline.pass_primary, Nodes
+              ));
+endtask
