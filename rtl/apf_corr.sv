@@ -1,4 +1,4 @@
-// Temporal correlation engine with a two-way successor table in one-port SRAM.
+// Temporal correlation engine with a skewed two-way successor table in one-port SRAM.
 module apf_corr
   import apf_pkg::*;
 #(
@@ -37,13 +37,14 @@ module apf_corr
 
   // GEOMETRY
   localparam int unsigned Entries = Cfg.CorrEntries;
-  localparam int unsigned Sets = Entries / CorrWays;
-  localparam int unsigned IndexW = $clog2(Sets);
+  localparam int unsigned Rows = Entries / CorrWays;  // entries of each way
+  localparam int unsigned IndexW = $clog2(Rows);
   localparam int unsigned History = Cfg.CorrHistory;
   localparam int unsigned SlotW = $clog2(History);
   localparam int unsigned FillW = $clog2(History + 1);
   localparam int unsigned FillCompareW = (FillW > DistW) ? FillW : DistW;
   localparam int unsigned SampleW = (1 << SampleShiftW) - 1;
+  localparam int unsigned FoldShift = 5;  // second term of the way-0 fold
 
   if (Entries < 4 || Entries > 4096 || (Entries & (Entries - 1)) != 0) begin : g_bad_entries
     $error("apf_corr needs a power-of-two CorrEntries from 4 to 4096");
@@ -59,29 +60,30 @@ module apf_corr
   end
 
   // TYPES
-  typedef struct packed {
-    logic                valid;
-    logic [CorrTagW-1:0] tag;
-    logic [LineW-1:0]    succ0;        // most recent successor
-    logic                succ1_valid;
-    logic [LineW-1:0]    succ1;        // previous different successor
-  } entry_t;
-
   // One SRAM row
   typedef struct packed {
-    entry_t [CorrWays-1:0] way;
-    logic                  mru;  // way written last
-  } set_t;
+    logic                  valid;
+    logic [CorrTagW-1:0]   tag;
+    logic [LineW-1:0]      succ0;        // most recent successor
+    logic                  succ1_valid;
+    logic [LineW-1:0]      succ1;        // previous different successor
+    logic [CorrStampW-1:0] stamp;        // training count of the last write
+  } entry_t;
+
+  // The entries a line can use, one in each way
+  typedef struct packed {entry_t [CorrWays-1:0] way;} ways_t;
 
   typedef struct packed {
     logic [IndexW-1:0]   index;
     logic [CorrTagW-1:0] tag;
   } key_t;
 
+  typedef key_t [CorrWays-1:0] keys_t;
+
   typedef struct packed {
     logic [LineW-1:0]        line;
-    key_t                    key;
-    logic                    adjacent;      // distance 1, trained from the held set
+    keys_t                   keys;
+    logic                    adjacent;      // distance 1, trained from the held entries
     logic                    pair;          // degree 2 or more
     fill_e                   fill;
     logic                    sampled;       // adaptive at level 0
@@ -90,63 +92,86 @@ module apf_corr
 
   typedef struct packed {
     access_t access;
-    logic    train;  // the history held at least distance lines
-    key_t    past;   // key of P
-    logic    same;   // P and M share a set
+    logic                train;  // the history held at least distance lines
+    keys_t               past;   // keys of P
+    logic [CorrWays-1:0] same;   // P and M share the entry of a way
   } work_t;
 
+  typedef struct packed {
+    logic   way;
+    entry_t entry;
+  } update_t;
+
   // FUNCTIONS
-  // A reduced table keeps the low index bits and the full tag
-  function automatic key_t key_of(input logic [LineW-1:0] line);
+  // A reduced table keeps the low index bits and the full tags
+  function automatic keys_t keys_of(input logic [LineW-1:0] line);
+    logic [CorrProductW-1:0] low;
     logic [CorrProductW-1:0] hash;
+    logic [IndexW-1:0] fold;
+    keys_t keys;
+    low = line[CorrProductW-1:0];
     hash = corr_hash(line);
-    return '{index: IndexW'(hash[CorrProductW-1:CorrTagW]), tag: hash[CorrTagW-1:0]};
+    fold = IndexW'(low[CorrHashW-1:0] ^ CorrHashW'(low >> FoldShift)
+        ^ CorrHashW'(low >> CorrHashW) ^ CorrHashW'(low >> (2 * CorrHashW)));
+    keys[0] = '{index: fold, tag: low[CorrProductW-1:CorrHashW]};
+    keys[1] = '{index: IndexW'(hash[CorrProductW-1:CorrTagW]), tag: hash[CorrTagW-1:0]};
+    return keys;
   endfunction
 
-  function automatic logic [CorrWays-1:0] way_hits(input entry_t [CorrWays-1:0] ways,
-                                                   input logic [CorrTagW-1:0] tag);
+  function automatic logic [CorrWays-1:0] way_hits(input ways_t entries, input keys_t keys);
     logic [CorrWays-1:0] result;
     for (int w = 0; w < CorrWays; w++) begin
-      result[w] = ways[w].valid && (ways[w].tag == tag);
+      result[w] = entries.way[w].valid && (entries.way[w].tag == keys[w].tag);
     end
     return result;
   endfunction
 
-  // Way a training write takes: the hit, else an invalid way, else the one that is not mru
-  function automatic logic chosen_way(input set_t stored, input logic [CorrWays-1:0] match);
-    logic way;
-    if (|match) begin
-      way = !match[0];
-    end else if (stored.way[0].valid && stored.way[1].valid) begin
-      way = !stored.mru;
-    end else begin
-      way = stored.way[0].valid;
-    end
-    return way;
-  endfunction
-
-  function automatic set_t trained(input set_t stored, input logic [CorrTagW-1:0] tag,
-                                   input logic [LineW-1:0] line);
-    set_t result;
+  // Training write of P: its own entry, way 0 first, else the invalid or older way, way 1 on a tie
+  function automatic update_t update_of(input ways_t entries, input keys_t keys,
+                                        input logic [LineW-1:0] line,
+                                        input logic [CorrStampW-1:0] count);
+    update_t result;
     logic [CorrWays-1:0] match;
-    logic way;
-    match = way_hits(stored.way, tag);
-    way = chosen_way(stored, match);
-    result = stored;
-    result.mru = way;
-    if (!(|match)) begin
-      result.way[way] = '{valid: 1'b1, tag: tag, succ0: line, succ1_valid: 1'b0, succ1: '0};
-    end else if (stored.way[way].succ0 != line) begin
-      result.way[way].succ1 = stored.way[way].succ0;
-      result.way[way].succ1_valid = 1'b1;
-      result.way[way].succ0 = line;
+    logic [CorrWays-1:0] repeated;
+    logic [CorrWays-1:0][CorrStampW-1:0] age;
+    match = way_hits(entries, keys);
+    for (int w = 0; w < CorrWays; w++) begin
+      repeated[w] = entries.way[w].succ0 == line;
+      age[w] = count - entries.way[w].stamp;
     end
+
+    if (|match) begin
+      result.way = !match[0];
+    end else if (!entries.way[0].valid) begin
+      result.way = 1'b0;
+    end else if (!entries.way[1].valid) begin
+      result.way = 1'b1;
+    end else begin
+      result.way = !(age[0] > age[1]);
+    end
+
+    result.entry = entries.way[result.way];
+    if (!(|match)) begin
+      result.entry = '{
+          valid: 1'b1,
+          tag: keys[result.way].tag,
+          succ0: line,
+          succ1_valid: 1'b0,
+          succ1: '0,
+          stamp: '0
+      };
+    end else if (!repeated[result.way]) begin
+      result.entry.succ1 = entries.way[result.way].succ0;
+      result.entry.succ1_valid = 1'b1;
+      result.entry.succ0 = line;
+    end
+    result.entry.stamp = count;
     return result;
   endfunction
 
   // TABLE SWEEP
-  // A flush restarts the sweep at set 0 in the flush cycle and ends every access in the pipeline,
-  // so nothing else asks for the port while it runs.
+  // A flush restarts the sweep at row 0 in the flush cycle and ends every access in the pipeline,
+  // so nothing else asks for the ports while it runs.
   logic flush;
   logic sweep_q;
   logic [IndexW-1:0] sweep_index_q;
@@ -165,12 +190,12 @@ module apf_corr
       sweep_index_q <= IndexW'(1);
     end else if (sweep_q) begin
       sweep_index_q <= sweep_index_q + 1'b1;
-      if (sweep_index_q == IndexW'(Sets - 1)) sweep_q <= 1'b0;
+      if (sweep_index_q == IndexW'(Rows - 1)) sweep_q <= 1'b0;
     end
   end
 
   // HISTORY
-  key_t [History-1:0] history_q;
+  keys_t [History-1:0] history_q;
   logic [SlotW-1:0] newest_q;  // slot of the most recent line
   logic [FillW-1:0] filled_q;
 
@@ -196,11 +221,11 @@ module apf_corr
   assign table_events_o.sweep_drop = {1'b0, pop && sweeping};
   assign table_events_o.pattern_drop = 1'b0;
 
-  // P's key is kept in the history, so only M's is hashed here.
+  // The keys of P are kept in the history, so only M is hashed here.
   always_comb begin : p_access
     logic [SlotW-1:0] slot;
     work_s0.access.line = line_of(intake_i.addr);
-    work_s0.access.key = key_of(work_s0.access.line);
+    work_s0.access.keys = keys_of(work_s0.access.line);
     work_s0.access.adjacent = row.distance <= DistW'(1);
     work_s0.access.pair = row.degree >= DegW'(2);
     work_s0.access.fill = (row.l2_fill && (CorrConf >= settings_i.l2_fill_threshold))
@@ -211,7 +236,9 @@ module apf_corr
     // A distance longer than the history never trains, so the compare keeps every distance bit.
     work_s0.train = FillCompareW'(filled_q) >= FillCompareW'(row.distance);
     work_s0.past = history_q[slot];
-    work_s0.same = work_s0.past.index == work_s0.access.key.index;
+    for (int w = 0; w < CorrWays; w++) begin
+      work_s0.same[w] = work_s0.past[w].index == work_s0.access.keys[w].index;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_wait
@@ -285,63 +312,92 @@ module apf_corr
   end
 
   always_ff @(posedge clk_i) begin : p_history_data
-    if (live_s1) history_q[newest_q+1'b1] <= work_s1_q.access.key;
+    if (live_s1) history_q[newest_q+1'b1] <= work_s1_q.access.keys;
   end
 
-  // SRAM PORT
-  // Request, write enable, address and the write data of an adjacent write come from registers,
-  // because each drives every macro of the table, so a slot is chosen in the cycle before it. A
-  // flush cannot stop the slot already chosen, which is harmless as the sweep writes every set
-  // after it.
-  logic ram_req_q;
+  // TRAINING COUNT
+  logic train_slot_q;  // the slot is a training write
+  logic [CorrStampW-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_count
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (flush) begin
+      count_q <= '0;
+    end else if (train_slot_q) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // SRAM PORTS
+  // Requests, write enable, addresses and the write data of an adjacent write come from
+  // registers, because each drives every macro of a way, so a slot is chosen in the cycle before
+  // it. A flush cannot stop the slot already chosen, which is harmless as the sweep writes every
+  // row after it.
+  logic [CorrWays-1:0] ram_req_q;
   logic ram_we_q;
-  logic [IndexW-1:0] ram_addr_q;
-  set_t ram_wdata_q;
-  logic far_slot_q;  // the slot is a far write, whose data is formed in the slot
-  logic ram_req;
+  logic [CorrWays-1:0][IndexW-1:0] ram_addr_q;
+  entry_t ram_wdata_q;
+  logic far_slot_q;  // the slot is a far write, whose data and way are formed in the slot
+  logic [CorrWays-1:0] ram_req;
   logic ram_we;
-  logic [IndexW-1:0] ram_addr;
-  set_t ram_wdata;
+  logic [CorrWays-1:0][IndexW-1:0] ram_addr;
+  entry_t ram_wdata;
   logic far_slot;
-  set_t ram_rdata;
-  set_t read_data_q;  // raw read data, for the prediction and the far write
-  set_t held_q;  // set of the last line in the history, with that access's write applied
+  logic train_slot;
+  update_t adjacent_write;
+  ways_t ram_rdata;
+  ways_t read_data_q;  // raw read data, for the prediction and the far write
+  ways_t held_q;  // entries of the last line in the history, with that access's write applied
+
+  assign adjacent_write = update_of(held_q, work_s1_q.past, work_s1_q.access.line, count_q);
 
   always_comb begin : p_slot
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    far_slot  = 1'b0;
+    ram_req    = '0;
+    ram_we     = 1'b0;
+    ram_addr   = '0;
+    ram_wdata  = '0;
+    far_slot   = 1'b0;
+    train_slot = 1'b0;
     if (sweeping) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = flush ? '0 : sweep_index_q;
+      ram_req = '1;
+      ram_we  = 1'b1;
+      for (int w = 0; w < CorrWays; w++) ram_addr[w] = flush ? '0 : sweep_index_q;
     end else if (apply) begin
-      ram_req  = work_s0.access.adjacent || work_s0.train;
-      ram_addr = work_s0.access.adjacent ? work_s0.access.key.index : work_s0.past.index;
+      ram_req = {CorrWays{work_s0.access.adjacent || work_s0.train}};
+      for (int w = 0; w < CorrWays; w++) begin
+        ram_addr[w] = work_s0.access.adjacent ? work_s0.access.keys[w].index
+            : work_s0.past[w].index;
+      end
+    end else if (live_s1 && work_s1_q.access.adjacent) begin
+      ram_req[adjacent_write.way] = work_s1_q.train;
+      ram_we = 1'b1;
+      for (int w = 0; w < CorrWays; w++) ram_addr[w] = work_s1_q.past[w].index;
+      ram_wdata  = adjacent_write.entry;
+      train_slot = work_s1_q.train;
     end else if (live_s1) begin
-      ram_req   = !work_s1_q.access.adjacent || work_s1_q.train;
-      ram_we    = work_s1_q.access.adjacent;
-      ram_addr  = work_s1_q.access.adjacent ? work_s1_q.past.index : work_s1_q.access.key.index;
-      ram_wdata = trained(held_q, work_s1_q.past.tag, work_s1_q.access.line);
+      ram_req = '1;
+      for (int w = 0; w < CorrWays; w++) ram_addr[w] = work_s1_q.access.keys[w].index;
     end else if (live_s2 && !work_s2_q.access.adjacent) begin
-      ram_req  = work_s2_q.train;
-      ram_we   = 1'b1;
-      ram_addr = work_s2_q.past.index;
-      far_slot = 1'b1;
+      ram_req = {CorrWays{work_s2_q.train}};
+      ram_we  = 1'b1;
+      for (int w = 0; w < CorrWays; w++) ram_addr[w] = work_s2_q.past[w].index;
+      far_slot   = 1'b1;
+      train_slot = work_s2_q.train;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_slot_control
     if (!rst_ni) begin
-      ram_req_q  <= 1'b0;
-      ram_we_q   <= 1'b0;
-      far_slot_q <= 1'b0;
+      ram_req_q    <= '0;
+      ram_we_q     <= 1'b0;
+      far_slot_q   <= 1'b0;
+      train_slot_q <= 1'b0;
     end else begin
-      ram_req_q  <= ram_req;
-      ram_we_q   <= ram_we;
-      far_slot_q <= far_slot;
+      ram_req_q    <= ram_req;
+      ram_we_q     <= ram_we;
+      far_slot_q   <= far_slot;
+      train_slot_q <= train_slot;
     end
   end
 
@@ -351,74 +407,69 @@ module apf_corr
   end
 
   // FAR WRITE
-  // Set(P) returns one cycle before its write, so the write is formed in its slot from the
-  // registered read data. When P already has M as its newest successor in the mru way the set is
-  // unchanged and the slot is left idle, so only the request depends on the 46-bit compares.
+  // The entries of P return one cycle before the write, so the write and its way are formed in
+  // the slot from the registered read data. Only the way chosen is enabled.
+  update_t far_write;
   logic [CorrWays-1:0] far_match;
-  logic [CorrWays-1:0] far_repeat;  // the way already has M as its newest successor
   logic far_hit;
-  logic far_way;
-  logic far_changed;
-  set_t far_wdata;
+  logic [CorrWays-1:0] table_req;
+  entry_t table_wdata;
 
-  assign far_match = way_hits(read_data_q.way, work_s3_q.past.tag);
+  assign far_write = update_of(read_data_q, work_s3_q.past, work_s3_q.access.line, count_q);
+  assign far_match = way_hits(read_data_q, work_s3_q.past);
   assign far_hit   = |far_match;
-  assign far_way   = chosen_way(read_data_q, far_match);
-  assign far_wdata = trained(read_data_q, work_s3_q.past.tag, work_s3_q.access.line);
 
-  for (genvar w = 0; w < CorrWays; w++) begin : g_far_repeat
-    assign far_repeat[w] = read_data_q.way[w].succ0 == work_s3_q.access.line;
+  for (genvar w = 0; w < CorrWays; w++) begin : g_way
+    assign table_req[w] = ram_req_q[w] && (!far_slot_q || (far_write.way == w));
+
+    apf_ram_1p #(
+        .Depth(Rows),
+        .Width($bits(entry_t))
+    ) u_table (
+        .clk_i  (clk_i),
+        .req_i  (table_req[w]),
+        .we_i   (ram_we_q),
+        .addr_i (ram_addr_q[w]),
+        .wdata_i(table_wdata),
+        .rdata_o(ram_rdata.way[w])
+    );
   end
 
-  assign far_changed = !far_hit || !far_repeat[far_way] || (read_data_q.mru != far_way);
-
-  logic table_req;
-  set_t table_wdata;
-
-  assign table_req   = ram_req_q && (!far_slot_q || far_changed);
-  assign table_wdata = far_slot_q ? far_wdata : ram_wdata_q;
-
-  apf_ram_1p #(
-      .Depth(Sets),
-      .Width($bits(set_t))
-  ) u_table (
-      .clk_i  (clk_i),
-      .req_i  (table_req),
-      .we_i   (ram_we_q),
-      .addr_i (ram_addr_q),
-      .wdata_i(table_wdata),
-      .rdata_o(ram_rdata)
-  );
+  assign table_wdata = far_slot_q ? far_write.entry : ram_wdata_q;
 
   // READ DATA
   // The read of M returns in stage 2 for an adjacent access and in stage 3 for a far one, the same
-  // cycle as that access's own write. A write to M's set then replaces the read data in the held
-  // set, which the next access trains from at distance 1. The write carries the whole row, both ways
-  // and mru, so it can stand for the read.
+  // cycle as that access's own write. A write to one of M's entries then replaces the read data
+  // in the held entries, which the next access trains from at distance 1.
   logic write_adjacent;
   logic write_far;
   logic read_q;
   logic capture;
-  logic capture_write;
+  logic [CorrWays-1:0] capture_write;
 
   assign write_adjacent = valid_s2_q && work_s2_q.access.adjacent && work_s2_q.train;
   assign write_far = valid_s3_q && !work_s3_q.access.adjacent && work_s3_q.train;
   assign capture = (valid_s2_q && work_s2_q.access.adjacent)
       || (valid_s3_q && !work_s3_q.access.adjacent);
-  assign capture_write = (write_adjacent && work_s2_q.same)
-      || (write_far && work_s3_q.same && far_changed);
+
+  for (genvar w = 0; w < CorrWays; w++) begin : g_capture
+    assign capture_write[w] = table_req[w]
+        && ((write_adjacent && work_s2_q.same[w]) || (write_far && work_s3_q.same[w]));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_read_control
     if (!rst_ni) begin
       read_q <= 1'b0;
     end else begin
-      read_q <= ram_req_q && !ram_we_q;
+      read_q <= (|ram_req_q) && !ram_we_q;
     end
   end
 
   always_ff @(posedge clk_i) begin : p_read_data
     if (read_q) read_data_q <= ram_rdata;
-    if (capture) held_q <= capture_write ? table_wdata : ram_rdata;
+    for (int w = 0; w < CorrWays; w++) begin
+      if (capture) held_q.way[w] <= capture_write[w] ? table_wdata : ram_rdata.way[w];
+    end
   end
 
   // PREDICTION
@@ -428,7 +479,7 @@ module apf_corr
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CorrWays-1:0] match;
   logic hit;
-  // Way of M, way 0 first. Its valid bit and tag were matched already.
+  // Entry of M, way 0 first. Its valid bit, tag and stamp are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t found;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -439,7 +490,7 @@ module apf_corr
 
   assign predict = (live_s3 && work_s3_q.access.adjacent) || live_s4;
   assign predicted = live_s4 ? access_s4_q : work_s3_q.access;
-  assign match = way_hits(read_data_q.way, predicted.key.tag);
+  assign match = way_hits(read_data_q, predicted.keys);
   assign hit = |match;
   assign found = read_data_q.way[!match[0]];
   assign pair = predicted.pair && found.succ1_valid && (found.succ1 != found.succ0);
@@ -495,59 +546,62 @@ module apf_corr
   a_write_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_adjacent || write_far) && !$past(
       flush
-  ) |-> ram_req_q && ram_we_q && (far_slot_q == write_far));
+  ) |-> train_slot_q && ram_we_q && (far_slot_q == write_far));
 
   a_no_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
 
-  a_far_unchanged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_far && !far_changed |-> far_wdata == read_data_q);
+  // A training write changes exactly one way, and a read takes both.
+  a_one_way_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_slot_q |-> $onehot(table_req));
 
-  // Every row written for training keeps its tags apart and names a valid way as mru.
-  a_written_tags_differ :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (write_adjacent || write_far) && table_req |->
-                   !(table_wdata.way[0].valid && table_wdata.way[1].valid
-                     && (table_wdata.way[0].tag == table_wdata.way[1].tag)));
+  a_read_both_ways :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|ram_req_q) && !ram_we_q |-> &ram_req_q);
 
-  a_written_mru_valid :
+  a_written_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (write_adjacent || write_far) && table_req |->
-                   table_wdata.way[table_wdata.mru].valid);
+                   train_slot_q |-> table_wdata.valid && (table_wdata.stamp == count_q));
 
-  // A read row is swept or was written as above.
-  a_read_tags_differ :
+  // A far write that finds P keeps its entry where it is.
+  a_far_hit_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   predict || write_far |->
-                   !(read_data_q.way[0].valid && read_data_q.way[1].valid
-                     && (read_data_q.way[0].tag == read_data_q.way[1].tag)));
+                   write_far && far_hit |-> far_match[far_write.way]
+                   && (table_wdata.tag == work_s3_q.past[far_write.way].tag));
 
-  a_read_mru_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   predict || write_far |->
-                   !(|{read_data_q.way[0].valid, read_data_q.way[1].valid})
-                   || read_data_q.way[read_data_q.mru].valid);
+  // A line is allocated only when neither way holds it, which only the full tables can tell
+  // apart from aliasing in the dropped index bits.
+  if (IndexW == CorrHashW) begin : g_one_way
+    a_one_way_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) predict |-> !(&match));
 
-  a_held_mru_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   live_s1 && work_s1_q.access.adjacent && work_s1_q.train |->
-                   !(|{held_q.way[0].valid, held_q.way[1].valid})
-                   || held_q.way[held_q.mru].valid);
+    a_one_way_trained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_far |-> !(&far_match));
+  end
 
-  // The digit tree against a plain multiply
+  // The digit tree against a plain multiply, and the fold against its definition
   logic [CorrProductW-1:0] product;
+  logic [CorrProductW-1:0] low;
   key_t product_key;
+  key_t fold_key;
 
   assign product = work_s0.access.line[CorrProductW-1:0] * CorrMultiplier;
+  assign low = work_s0.access.line[CorrProductW-1:0];
   assign product_key = '{
           index: IndexW'(product[CorrProductW-1:CorrTagW]),
           tag: product[CorrTagW-1:0]
       };
+  assign fold_key = '{
+          index: IndexW'(low[10:0] ^ low[15:5] ^ low[21:11] ^ {1'b0, low[31:22]}),
+          tag: low[31:11]
+      };
 
   a_key_is_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   intake_valid_i |-> work_s0.access.key == product_key);
+                   intake_valid_i |-> work_s0.access.keys[1] == product_key);
+
+  a_key_is_fold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   intake_valid_i |-> work_s0.access.keys[0] == fold_key);
 
   a_one_prediction :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -578,7 +632,7 @@ module apf_corr
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_adjacent || write_far |-> !$isunknown(
-      table_wdata
+      {table_req, table_wdata}
   ));
 
   a_events_known :

@@ -57,11 +57,12 @@ package apf_pkg;
   localparam int unsigned RegionLines = 32;  // 2 KiB spatial regions
   localparam int unsigned RegionOffW = 5;
   localparam int unsigned PatternTagW = 5;
-  localparam int unsigned CorrTagW = 21;  // hash bits 20:0
-  localparam int unsigned CorrHashW = 11;  // hash bits 31:21
+  localparam int unsigned CorrTagW = 21;  // line bits 31:11 or hash bits 20:0
+  localparam int unsigned CorrHashW = 11;  // full-size index of either way
   localparam int unsigned CorrProductW = CorrHashW + CorrTagW;
   localparam logic [CorrProductW-1:0] CorrMultiplier = 32'h3BFBA091;
   localparam int unsigned CorrWays = 2;
+  localparam int unsigned CorrStampW = 8;  // training count and entry stamp
   localparam logic [ConfW-1:0] SpatialConf = 2'd2;
   localparam logic [ConfW-1:0] CorrConf = 2'd1;
 
@@ -83,7 +84,7 @@ package apf_pkg;
     int unsigned SpatialRegions;
     int unsigned PatternEntries;
     int unsigned PatternBuffer;
-    int unsigned CorrEntries;  // successor entries, CorrWays to a set
+    int unsigned CorrEntries;  // successor entries over both ways
     int unsigned CorrHistory;
   } cfg_t;
 

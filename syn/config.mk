@@ -12,8 +12,8 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export VERILOG_DEFINES = -DAPF_ASAP7
 
 # MACROS
-# The pattern history table is one fakeram7_2048x39 and the successor table
-# sixteen fakeram_256x128 tiles, chosen by the RAM wrapper.
+# The pattern history table is one fakeram7_2048x39 and each way of the
+# successor table eight fakeram_256x128 tiles, chosen by the RAM wrapper.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef $(PLATFORM_DIR)/lef/fakeram_256x128.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 
