@@ -3,12 +3,16 @@ module apf_corr_tb;
   import apf_pkg::*;
 
   localparam int unsigned Ways = 2;
-  localparam int unsigned Sets = DefaultCfg.CorrEntries / Ways;
+  localparam int unsigned Rows = DefaultCfg.CorrEntries / Ways;  // entries of each way
   localparam int unsigned History = DefaultCfg.CorrHistory;
   localparam int unsigned BurstDepth = DefaultCfg.BurstDepth;
   localparam logic [31:0] Multiplier = 32'h3BFBA091;
-  localparam int unsigned LastIndex = 2047;  // last set of the full-size index
-  localparam int unsigned SearchLimit = 1 << 20;  // lines tried for a set
+  localparam int unsigned IndexW = 11;
+  localparam int unsigned TagW = 21;
+  localparam int unsigned StampW = 8;
+  localparam int unsigned LastIndex = 2047;  // last entry of the full-size index
+  localparam int unsigned SearchLimit = 1 << 21;  // tags tried for a partner line
+  localparam int unsigned StampPeriod = 1 << StampW;
   localparam int unsigned NearLatency = 3;  // exit to burst push at distance 1
   localparam int unsigned FarLatency = 4;
   localparam int unsigned DrainLimit = 1000;  // cycles, far above eight exits
@@ -30,17 +34,13 @@ module apf_corr_tb;
   } queued_t;
 
   typedef struct {
-    bit               valid;
-    logic [20:0]      tag;
-    logic [LineW-1:0] succ0;
-    bit               succ1_valid;
-    logic [LineW-1:0] succ1;
+    bit                valid;
+    logic [TagW-1:0]   tag;
+    logic [LineW-1:0]  succ0;
+    bit                succ1_valid;
+    logic [LineW-1:0]  succ1;
+    logic [StampW-1:0] stamp;
   } model_entry_t;
-
-  typedef struct {
-    model_entry_t way[Ways];
-    int           mru;
-  } model_set_t;
 
   typedef struct {
     int               cycle;    // burst push cycle
@@ -107,7 +107,8 @@ module apf_corr_tb;
   assign tick = (cycle % TickCycles) == 0;
 
   // REFERENCE
-  model_set_t table_model[Sets];
+  model_entry_t table_model[Ways][Rows];
+  logic [StampW-1:0] count_model;  // T
   logic [LineW-1:0] history_model[$];
   prediction_t predictions[$];
   int sweep_until;
@@ -126,48 +127,122 @@ module apf_corr_tb;
     return line[31:0] * Multiplier;
   endfunction
 
-  function automatic int full_index(input logic [LineW-1:0] line);
+  function automatic logic [IndexW-1:0] index0_of(input logic [LineW-1:0] line);
+    return line[10:0] ^ line[15:5] ^ line[21:11] ^ {1'b0, line[31:22]};
+  endfunction
+
+  function automatic logic [IndexW-1:0] index1_of(input logic [LineW-1:0] line);
     logic [31:0] hash;
     hash = hash_of(line);
-    return int'(hash[31:21]);
+    return hash[31:21];
   endfunction
 
-  function automatic int index_of(input logic [LineW-1:0] line);
-    return full_index(line) % Sets;
+  function automatic logic [IndexW-1:0] full_index(input int way, input logic [LineW-1:0] line);
+    return (way == 0) ? index0_of(line) : index1_of(line);
   endfunction
 
-  function automatic logic [20:0] tag_of(input logic [LineW-1:0] line);
+  function automatic logic [TagW-1:0] tag_of(input int way, input logic [LineW-1:0] line);
     logic [31:0] hash;
     hash = hash_of(line);
-    return hash[20:0];
+    return (way == 0) ? line[31:11] : hash[20:0];
   endfunction
 
-  // Way of a set that holds the line, way 0 first, or -1
-  function automatic int way_of(input model_set_t set, input logic [LineW-1:0] line);
+  // A reduced table keeps the low index bits
+  function automatic int row_of(input int way, input logic [LineW-1:0] line);
+    return int'(full_index(way, line)) % Rows;
+  endfunction
+
+  // Way that holds the line, way 0 first, or -1
+  function automatic int way_of(input logic [LineW-1:0] line);
     for (int w = 0; w < Ways; w++) begin
-      if (set.way[w].valid && (set.way[w].tag == tag_of(line))) return w;
+      model_entry_t entry;
+      entry = table_model[w][row_of(w, line)];
+      if (entry.valid && (entry.tag == tag_of(w, line))) return w;
     end
     return -1;
   endfunction
 
-  // First line after the given one with the given full-size index. Lines that differ in bits 31:0
-  // and share an index have different tags.
-  function automatic logic [LineW-1:0] line_in_set(input int index, input logic [LineW-1:0] after);
-    logic [LineW-1:0] line;
-    line = after;
-    for (int n = 0; n < SearchLimit; n++) begin
-      line = line + 1'b1;
-      if (full_index(line) == index) return line;
+  // Invalid way first, way 0 first, then the way trained longer ago, way 1 on a tie
+  function automatic int victim_of(input logic [LineW-1:0] line);
+    model_entry_t first;
+    model_entry_t second;
+    logic [StampW-1:0] age0;
+    logic [StampW-1:0] age1;
+    first  = table_model[0][row_of(0, line)];
+    second = table_model[1][row_of(1, line)];
+    if (!first.valid) return 0;
+    if (!second.valid) return 1;
+    age0 = count_model - first.stamp;
+    age1 = count_model - second.stamp;
+    return (age0 > age1) ? 0 : 1;
+  endfunction
+
+  // Line with the given way-0 index and tag and bits 45:32 of another. Removing the tag's part
+  // leaves x ^ (x >> 5) of the low 11 bits, which x ^ (x >> 5) ^ (x >> 10) undoes.
+  function automatic logic [LineW-1:0] line_of_index0(input logic [LineW-1:0] high,
+                                                      input logic [IndexW-1:0] index,
+                                                      input logic [TagW-1:0] tag);
+    logic [IndexW-1:0] folded;
+    logic [IndexW-1:0] low;
+    folded = index ^ tag[10:0] ^ {1'b0, tag[20:11]} ^ {tag[4:0], 6'b0};
+    low = folded ^ (folded >> 5) ^ (folded >> 10);
+    return {high[LineW-1:32], tag, low};
+  endfunction
+
+  // Line with the given hash, from the inverse of the odd multiplier by Newton steps
+  function automatic logic [LineW-1:0] line_of_hash(input logic [31:0] hash);
+    logic [31:0] inverse;
+    inverse = Multiplier;
+    repeat (5) inverse = inverse * (32'd2 - Multiplier * inverse);
+    return LineW'(hash * inverse);
+  endfunction
+
+  // The n-th line after the given one (n from 1) that is (share0) or is not on its way-0 row,
+  // and likewise for way 1. Lines that share a row of a way and differ in bits 31:0 differ in
+  // that way's tag.
+  function automatic logic [LineW-1:0] partner(input logic [LineW-1:0] line, input int n,
+                                               input bit share0, input bit share1);
+    logic [LineW-1:0] other;
+    int found;
+    found = 0;
+    for (int step = 1; step < SearchLimit; step++) begin
+      if (share0) begin
+        other = line_of_index0(line, index0_of(line), tag_of(0, line) + TagW'(step));
+      end else if (share1) begin
+        other = {line[LineW-1:32], 32'(line_of_hash({index1_of(line), tag_of(1, line) + TagW'(step)}))};
+      end else begin
+        other = line + LineW'(step * 32'h10001);
+      end
+      if (((row_of(0, other) == row_of(0, line)) == share0)
+          && ((row_of(1, other) == row_of(1, line)) == share1)) begin
+        found++;
+        if (found == n) return other;
+      end
     end
-    $fatal(1, "apf_corr_tb: no line in set %0d after %h", index, after);
+    $fatal(1, "apf_corr_tb: no partner %0d of %h", n, line);
     return line;
   endfunction
 
+  // Lines on no row of either way of the given line, from a base of their own
+  function automatic void fillers(input logic [LineW-1:0] line, input logic [LineW-1:0] base,
+                                  input int count, output logic [LineW-1:0] lines[$]);
+    logic [LineW-1:0] next;
+    lines.delete();
+    next = base;
+    while (lines.size() < count) begin
+      if ((row_of(0, next) != row_of(0, line)) && (row_of(1, next) != row_of(1, line))) begin
+        lines.push_back(next);
+      end
+      next = next + LineW'(65);
+    end
+  endfunction
+
   function automatic void model_reset();
-    foreach (table_model[i]) table_model[i] = '{default: 0};
+    foreach (table_model[w, i]) table_model[w][i] = '{default: 0};
+    count_model = '0;
     history_model.delete();
     predictions.delete();
-    sweep_until = Sets;
+    sweep_until = Rows;
     last_exit = -100;
     last_spacing = 1;
     sample = 0;
@@ -187,7 +262,6 @@ module apf_corr_tb;
     logic [LineW-1:0] line;
     level_row_t row;
     prediction_t guess;
-    model_set_t set;
     model_entry_t entry;
     int way;
     logic [LineW-1:0] past;
@@ -208,13 +282,12 @@ module apf_corr_tb;
     distance = int'(row.distance);
     last_spacing = (distance == 1) ? 2 : 3;
 
-    set = table_model[index_of(line)];
-    way = way_of(set, line);
+    way = way_of(line);
     guess = '{default: 0, fill: FillL2};
     guess.cycle = cycle + ((distance == 1) ? NearLatency : FarLatency);
     guess.hit = way >= 0;
     if (guess.hit) begin
-      entry = set.way[way];
+      entry = table_model[way][row_of(way, line)];
       guess.first = entry.succ0;
       guess.second = entry.succ1;
       guess.pair = (row.degree >= 2) && entry.succ1_valid && (entry.succ1 != entry.succ0);
@@ -226,28 +299,28 @@ module apf_corr_tb;
 
     if (history_model.size() >= distance) begin
       past = history_model[distance-1];
-      set  = table_model[index_of(past)];
-      way  = way_of(set, past);
+      way  = way_of(past);
       if (way >= 0) begin
-        if (set.way[way].succ0 != line) begin
-          set.way[way].succ1 = set.way[way].succ0;
-          set.way[way].succ1_valid = 1'b1;
-          set.way[way].succ0 = line;
+        entry = table_model[way][row_of(way, past)];
+        if (entry.succ0 != line) begin
+          entry.succ1 = entry.succ0;
+          entry.succ1_valid = 1'b1;
+          entry.succ0 = line;
         end
       end else begin
-        if (!set.way[0].valid) way = 0;
-        else if (!set.way[1].valid) way = 1;
-        else way = 1 - set.mru;
-        set.way[way] = '{
+        way = victim_of(past);
+        entry = '{
             valid: 1'b1,
-            tag: tag_of(past),
+            tag: tag_of(way, past),
             succ0: line,
             succ1_valid: 1'b0,
-            succ1: '0
+            succ1: '0,
+            stamp: '0
         };
       end
-      set.mru = way;
-      table_model[index_of(past)] = set;
+      entry.stamp = count_model;
+      count_model = count_model + 1'b1;
+      table_model[way][row_of(way, past)] = entry;
     end
     history_model.push_front(line);
     if (history_model.size() > History) void'(history_model.pop_back());
@@ -255,8 +328,9 @@ module apf_corr_tb;
 
   function automatic void model_flush();
     prediction_t kept[$];
-    sweep_until = cycle + Sets;
-    foreach (table_model[i]) table_model[i] = '{default: 0};
+    sweep_until = cycle + Rows;
+    foreach (table_model[w, i]) table_model[w][i] = '{default: 0};
+    count_model = '0;
     history_model.delete();
     foreach (predictions[i]) if (predictions[i].cycle < cycle) kept.push_back(predictions[i]);
     predictions = kept;
@@ -484,35 +558,44 @@ module apf_corr_tb;
     return {~line[LineW-1:32], line[31:0]};
   endfunction
 
-  // Line with the given hash, from the inverse of the odd multiplier by Newton steps
-  function automatic logic [LineW-1:0] line_of_hash(input logic [31:0] hash);
-    logic [31:0] inverse;
-    inverse = Multiplier;
-    repeat (5) inverse = inverse * (32'd2 - Multiplier * inverse);
-    return LineW'(hash * inverse);
-  endfunction
-
-  // Lines from the first at the given pitch, one of them skipped whenever its set holds two
+  // Lines from the first at the given pitch, one of them skipped whenever both of its rows are
+  // taken, so every line kept finds an invalid entry when it is first trained
   function automatic void straddle(input logic [LineW-1:0] first, input int pitch,
-                                   output logic [LineW-1:0] lines[$]);
-    int taken[Sets];
+                                   output logic [LineW-1:0] lines[$], output int skipped);
+    bit taken[Ways][Rows];
     logic [LineW-1:0] line;
     lines.delete();
-    foreach (taken[i]) taken[i] = 0;
+    skipped = 0;
+    foreach (taken[w, i]) taken[w][i] = 1'b0;
     line = first;
-    while (lines.size() < Sets) begin
-      if (taken[index_of(line)] < Ways) begin
-        taken[index_of(line)]++;
+    while (lines.size() < Rows) begin
+      if (!taken[0][row_of(0, line)]) begin
+        taken[0][row_of(0, line)] = 1'b1;
         lines.push_back(line);
+      end else if (!taken[1][row_of(1, line)]) begin
+        taken[1][row_of(1, line)] = 1'b1;
+        lines.push_back(line);
+      end else begin
+        skipped++;
       end
       line = line + LineW'(pitch);
     end
   endfunction
 
+  // Reads the entries of the given lines at distance 64, which trains nothing in the reduced
+  // build and in the full one trains only the line 64 places back, and restores the row
+  task automatic probe_lines(input logic [LineW-1:0] lines[$]);
+    level_row_t row;
+    row = settings.engine[EngCorr].static_row;
+    set_static(64, int'(row.degree), row.l2_fill);
+    walk(lines);
+    settings.engine[EngCorr].static_row = row;
+  endtask
+
   // TESTS
-  // Five lines in five sets of the reduced table as well
+  // Five lines on five rows of each way of the reduced table as well
   localparam logic [LineW-1:0] A = 46'h0123_4567_8;
-  localparam logic [LineW-1:0] B = 46'h0222_0000_1;
+  localparam logic [LineW-1:0] B = 46'h0222_0000_2;
   localparam logic [LineW-1:0] C = 46'h0333_1111_9;
   localparam logic [LineW-1:0] D = 46'h0444_2223_1;
   localparam logic [LineW-1:0] E = 46'h0555_3334_A;
@@ -525,6 +608,7 @@ module apf_corr_tb;
     logic [LineW-1:0] y;
     logic [LineW-1:0] pool[48];
     logic [LineW-1:0] probe;
+    logic [LineW-1:0] last_line;  // on the last row of both ways
     int chase[48];
     int seed;
     int run;
@@ -563,8 +647,8 @@ module apf_corr_tb;
         9: probe = line_of_hash(32'd1);
         10: probe = line_of_hash(32'hFFFF_FFFF);
         11: probe = line_of_hash(32'h8000_0000);
-        12: probe = line_of_hash(32'h001F_FFFF);  // set 0, tag all ones
-        13: probe = line_of_hash(32'hFFE0_0000);  // last set, tag 0
+        12: probe = line_of_hash(32'h001F_FFFF);  // index 0, tag all ones
+        13: probe = line_of_hash(32'hFFE0_0000);  // last index, tag 0
         14: probe = line_of_hash(32'h0020_0000);
         15: probe = Boundary8M;
         default: probe = LineW'({$urandom, $urandom});
@@ -578,14 +662,36 @@ module apf_corr_tb;
     end
     check("hash is the low 32 line bits times the multiplier", hash_errors == 0);
     check("the inverse gives back the hash", (hash_of(line_of_hash(32'h0123_4567)
-          ) == 32'h0123_4567) && (full_index(line_of_hash(32'hFFE0_0000)) == int'(LastIndex)));
-    check("lines 2^32 apart share set and tag", (full_index(46'd0) == full_index(46'h1_0000_0000
-          )) && (tag_of(46'd0) == tag_of(46'h1_0000_0000)));
-    distinct = '{index_of(A), index_of(B), index_of(C), index_of(D), index_of(E)};
-    check("A to E take five sets", distinct.unique().size() == 5);
+          ) == 32'h0123_4567) && (index1_of(line_of_hash(32'hFFE0_0000)) == IndexW'(LastIndex)));
+
+    // Way-0 fold: worked examples, and index with tag gives back the line
+    $display("apf_corr_tb: index functions");
+    check("index0 of 0x600123 is 0x123 ^ 0x009 ^ 0x400 ^ 0x001", (index0_of(46'h60_0123) == 11'h52B
+          ) && (tag_of(0, 46'h60_0123) == 21'hC00));
+    check("index0 of line 32 takes bit 5 twice", index0_of(46'h20) == 11'h021);
+    check("index0 of all ones", index0_of(46'hFFFF_FFFF) == 11'h400);
+    check("index1 and tag1 of 0x600123", (index1_of(46'h60_0123) == 11'h32B) && (tag_of(
+          1, 46'h60_0123) == 21'h0_784D3));
+    hash_errors = 0;
+    for (int n = 0; n < 5000; n++) begin
+      probe = LineW'({$urandom, $urandom});
+      if (line_of_index0(probe, index0_of(probe), tag_of(0, probe)) != probe) hash_errors++;
+      if ((index0_of(probe ^ {14'h2AAA, 32'h0}) != index0_of(probe)) || (tag_of(
+              0, probe ^ {14'h2AAA, 32'h0}) != tag_of(0, probe))) begin
+        hash_errors++;
+      end
+    end
+    check("way-0 index and tag give back bits 31:0 and ignore bits 45:32", hash_errors == 0);
+    check("lines 2^32 apart share index and tag in both ways", (index0_of(46'd0) == index0_of(
+          46'h1_0000_0000)) && (index1_of(46'd0) == index1_of(46'h1_0000_0000)) && (tag_of(
+          0, 46'd0) == tag_of(0, 46'h1_0000_0000)) && (tag_of(1, 46'd0) == tag_of(1, 46'h1_0000_0000)));
+    for (int w = 0; w < Ways; w++) begin
+      distinct = '{row_of(w, A), row_of(w, B), row_of(w, C), row_of(w, D), row_of(w, E)};
+      check($sformatf("A to E take five rows of way %0d", w), distinct.unique().size() == 5);
+    end
 
     // Accesses in the sweep after reset are dropped one a cycle and counted. The busy window is
-    // checked in every cycle against cycles 0 to Sets - 1.
+    // checked in every cycle against cycles 0 to Rows - 1.
     start("sweep after reset", 1'b0);
     set_static(1, 1);
     idle(2);
@@ -595,7 +701,7 @@ module apf_corr_tb;
     idle(20);
     check("sweep drops after reset", (sweep_drops == 10) && (expected_drops == 10));
     sweep_wait();
-    check("sweep length after reset", last_busy == int'(Sets) - 1);
+    check("sweep length after reset", last_busy == int'(Rows) - 1);
     walk('{A});
     expect_lines("nothing recorded during the sweep", '{});
 
@@ -619,105 +725,189 @@ module apf_corr_tb;
     walk('{A, B, A, B, A});
     expect_lines("A predicts B alone", '{B, A, B});
 
-    // X and Y share A's set with other tags. A takes way 0, X the invalid way 1, A is trained
-    // again and becomes mru, so Y replaces X. Each probe then trains the set once more.
-    start("set conflict at distance 1");
-    set_static(1, 2);
-    x = line_in_set(full_index(A), A);
-    y = line_in_set(full_index(A), x);
-    check("X and Y share A's set", (index_of(x) == index_of(A)) && (index_of(y) == index_of(A
-          )) && (tag_of(x) != tag_of(A)) && (tag_of(y) != tag_of(A)) && (tag_of(x) != tag_of(y)));
-    walk('{A, B, x, C, A, D, y, E});
-    expect_lines("A hits way 0 beside X", '{B});
-    walk('{A});
-    expect_lines("A hits way 0", '{D, B});
-    walk('{x});
-    expect_lines("X was replaced as the way that was not mru", '{});
-    walk('{y});
-    expect_lines("Y hits way 1", '{E});
-    // Y's probe trained X->Y in place of Y (A was mru). Y then misses and Y->Y replaces A in way 0
-    // (X is mru), while X still predicts Y.
-    walk('{y, A, x});
-    expect_lines("replacements follow mru", '{y});
+    // A takes way 0. A line on both of its rows, on its way-0 row only or on its way-1 row only
+    // then takes the invalid entry left to it, and both keep their successors.
+    for (int share = 0; share < 3; share++) begin
+      start($sformatf("free entry beside A, rows shared %0d", share));
+      set_static(1, 1);
+      x = partner(A, 1, share != 2, share != 1);
+      check("the partner and A differ in the tags of the rows they share", ((share == 2) || (tag_of(
+            0, x) != tag_of(0, A))) && ((share == 1) || (tag_of(1, x) != tag_of(1, A))));
+      walk('{A, B, x, C});
+      probe_lines('{A, x});
+      expect_lines("A and its partner both predict", '{B, C});
+    end
 
-    // The same conflict trained and probed at distance 2
-    start("set conflict at distance 2");
-    set_static(2, 2);
-    x = line_in_set(full_index(A), A);
-    y = line_in_set(full_index(A), x);
+    // X and Y are on both rows of A. A takes way 0, X way 1, and Y replaces A, trained longer ago.
+    start("the older way is replaced");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
     walk('{A, B, x, C, y, D});
-    expect_lines("nothing yet", '{});
-    walk('{A, x});
-    expect_lines("A and X hit their ways", '{x, y});
-    walk('{y});
-    expect_lines("Y replaced A as the way that was not mru", '{A});
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced A", '{C, D});
 
-    // A line trained through the far write slot and then through the adjacent one, in way 1
-    start("one line trained from both write slots");
-    set_static(1, 2);
-    x = line_in_set(full_index(A), A);
-    walk('{x, B});
-    set_static(2, 2);
-    walk('{A, C, D});
-    set_static(1, 2);
-    walk('{A, E, A, x});
-    expect_lines("far then adjacent training of one entry", '{D, E, D, A, B});
+    // A's second training write finds B already recorded and still renews A's stamp, so Y
+    // replaces X.
+    start("a training hit renews the stamp");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
+    walk('{A, B, x, C, A, B, y, D});
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced X", '{B, x, B, D});
 
-    // A far write that finds A->B already recorded still makes A's way mru, so Y then replaces X.
-    start("far write that only moves mru");
-    set_static(1, 2);
-    x = line_in_set(full_index(A), A);
-    y = line_in_set(full_index(A), x);
+    // The same at distance 2, where the write of A follows a read of its entries of its own. F and
+    // G keep A and X out of the history while the distance changes.
+    start("a far training hit renews the stamp");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
+    fillers(A, 46'h0777_0000_0, 4, lines);
+    walk('{A, B, x, C, lines[0], lines[1]});
+    set_static(2, 1);
+    walk('{A, lines[2], B});
+    set_static(1, 1);
+    walk('{y, lines[3]});
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced X after a far write", '{B, x, B, lines[3]});
+
+    // At distance 2: X trains A, Y trains X and E trains Y, which replaces A.
+    start("the older way is replaced at distance 2");
+    set_static(2, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
+    walk('{A, B, x, C, y, D, E});
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced A at distance 2", '{y, E});
+
+    // A is written with stamp 0 and X with stamp 256 after 254 fillers, so the two ages are equal
+    // when Y is written and way 1 is replaced although A is older.
+    start("equal ages replace way 1");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
+    fillers(A, 46'h0777_0000_0, StampPeriod - 2, lines);
+    walk('{A, B});
+    foreach (lines[k]) send(lines[k]);
+    send(x);
+    send(C);
+    drain();
+    walk('{y, D});
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced X on the tie", '{B, D});
+
+    // X is written 10 writes after A, and Y 256 writes after A. A's age then reads 0, so X is
+    // replaced although A is older.
+    start("an age of 256 writes reads 0");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
+    fillers(A, 46'h0777_0000_0, StampPeriod - 4, lines);
+    walk('{A, B});
+    for (int k = 0; k < 8; k++) send(lines[k]);
+    send(x);
+    send(C);
+    for (int k = 8; k < lines.size(); k++) send(lines[k]);
+    send(y);
+    send(D);
+    drain();
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced X, A's age wrapped", '{B, D});
+
+    // The count T is 0 after a flush as after reset. Only differences of stamps written since the
+    // last sweep decide, so its value cannot be seen at the ports, and the tie is repeated after a
+    // flush taken at a count of 3.
+    start("stamps after a flush");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
+    fillers(A, 46'h0777_0000_0, StampPeriod - 2, lines);
+    walk('{E, D, C, B});
+    flush_now();
+    sweep_wait();
+    walk('{A, B});
+    foreach (lines[k]) send(lines[k]);
+    send(x);
+    send(C);
+    drain();
+    walk('{y, D});
+    probe_lines('{A, x, y});
+    expect_lines("Y replaced X on the tie after a flush", '{B, D});
+
+    // Back to back at distance 1, the access of P writes A into way 0 on the row that P has just
+    // read for its prediction, and C's access must find A there and put P into way 1.
+    start("distance 1 back to back, P on the row of the line before");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b0);
+    send(E);
+    send(A);
+    send(x);
+    send(C);
+    drain();
+    probe_lines('{A, x});
+    expect_lines("A kept beside P", '{x, C});
+
+    // A is older than X. Back to back, Y's access renews A's stamp and E's access must replace X.
+    start("distance 1 back to back, P on both rows of the line before");
+    set_static(1, 1);
+    x = partner(A, 1, 1'b1, 1'b1);
+    y = partner(A, 2, 1'b1, 1'b1);
     walk('{A, B, x, C});
-    set_static(2, 2);
-    walk('{A, D, B});
-    set_static(1, 2);
-    walk('{y, E, A, x});
-    expect_lines("Y replaced X", '{B, x, B});
+    send(D);
+    send(A);
+    send(y);
+    send(E);
+    drain();
+    probe_lines('{A, x, y});
+    expect_lines("X replaced, A renewed by the access before", '{B, y, E});
 
-    // One access reads and writes one set: A A B A trains A->A, then A->B from the held row.
-    start("prediction and training on one set");
+    // One access reads and writes one entry: A A B A trains A->A, then A->B from the held read.
+    start("prediction and training on one entry");
     set_static(1, 2);
     walk('{A, A, B, A});
     expect_lines("A predicts B then A", '{B, A});
 
-    // Back to back at distance 1 the held row carries the write of the access before. A's
-    // access writes X into way 1 of the set it has just read, and C's write to A must keep it.
-    start("distance 1 back to back on one set");
+    // Back to back, A's access writes X into way 1 on A's row and C's access then hits A in way 0.
+    // Only way 0 may be written, so X is kept.
+    start("distance 1 back to back, one written way");
     set_static(1, 2);
-    x = line_in_set(full_index(A), A);
+    x = partner(A, 1, 1'b1, 1'b1);
     walk('{A, B});
     send(x);
     send(A);
     send(C);
     drain();
     walk('{A, x});
-    expect_lines("held row merges the write", '{B, C, B, A});
+    expect_lines("the write of one way keeps the other", '{B, C, B, A});
 
-    // The last set, which the full-size index now reaches, and set 0. Line 2^32 has line 0's set
-    // and tag, so the two are one line, and Z shares set 0 with another tag.
-    start("last set and set 0");
+    // X is on the last row of both ways and line 2^32 on row 0 with line 0's tags, so the two are
+    // one line. Z shares both rows 0 with other tags.
+    start("last row and row 0");
     set_static(1, 1);
-    x = line_of_hash(32'hFFE0_0000);
+    for (int tag = 0; tag < int'(SearchLimit); tag++) begin
+      x = line_of_index0('0, IndexW'(LastIndex), TagW'(tag));
+      if (index1_of(x) == IndexW'(LastIndex)) break;
+    end
+    last_line = x;
     y = 46'h1_0000_0000;
-    probe = line_in_set(0, 46'h2_0000_0000);
-    check("lines in the last set and set 0", (index_of(x) == int'(Sets) - 1) && (index_of(y
-          ) == 0) && (index_of(probe) == 0) && (tag_of(probe) != tag_of(46'd0)));
+    probe = partner(46'h2_0000_0000, 1, 1'b1, 1'b1);
+    check("lines on the last row and row 0", (row_of(0, x) == int'(Rows) - 1) && (row_of(
+          1, x) == int'(Rows) - 1) && (row_of(0, probe) == 0) && (row_of(1, probe) == 0) && (tag_of(
+          0, probe) != tag_of(0, 46'd0)));
     walk('{x, y, B});
     walk('{46'd0});
     walk('{probe});
     walk('{x, y});
     expect_lines("line 0 is line 2^32", '{B, y, probe});
 
-    // Lines that straddle 8 MiB, at most two a set, predict every successor on the second pass.
-    // The full-size table takes a contiguous run of 2,048 lines. The reduced set moves about once
-    // in eight lines, so its run skips lines.
+    // Lines that straddle 8 MiB predict every successor on the second pass. A line whose rows are
+    // both taken is skipped, about one in nine at the full size, where the two halves of the run
+    // share the way-0 rows.
     start("8 MiB straddle");
     set_static(1, 1);
-    straddle(Boundary8M - LineW'(Sets / 2), 1, lines);
-    if (Sets == 2048) begin
-      check("a contiguous run fits", lines[$] - lines[0] == LineW'(Sets - 1));
-    end
+    straddle(Boundary8M - LineW'(Rows / 2), 1, lines, run);
+    $display("apf_corr_tb: %0d lines skipped", run);
     check("the run straddles 8 MiB", (lines[0] < Boundary8M) && (lines[$] >= Boundary8M));
     foreach (lines[k]) send(lines[k]);
     expect_lines("first pass", '{});
@@ -726,12 +916,12 @@ module apf_corr_tb;
     expected.push_back(lines[0]);
     expect_lines("second pass predicts every node", expected);
 
-    // A power-of-two pitch keeps the full-size run as well.
-    if (Sets == 2048) begin
+    // A 4 KiB pitch, which way 1 spreads
+    if (Rows == 2048) begin
       start("8 MiB straddle at a 4 KiB pitch");
       set_static(1, 1);
-      straddle(Boundary8M - LineW'(64 * 1024), 64, lines);
-      check("a run at a 4 KiB pitch fits", lines[$] - lines[0] == LineW'(64 * (Sets - 1)));
+      straddle(Boundary8M - LineW'(64 * 1024), 64, lines, run);
+      check("a run at a 4 KiB pitch fits", run == 0);
       foreach (lines[k]) send(lines[k]);
       expect_lines("first pass", '{});
       foreach (lines[k]) send(lines[k]);
@@ -891,23 +1081,21 @@ module apf_corr_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("apf_corr_tb: seed %0d", seed);
     void'($urandom(seed));
-    // Every fourth line is random, the next shares its set, the next is an alias of it and the
-    // last sits in set 0, the last set or the random line's set.
+    // Every fourth line is random, the next shares one or both of its rows, the next is an alias
+    // of one of the two and the last shares both rows with line 0, with the line on the last rows
+    // or with the random line. With 30,000 accesses the count T wraps many times.
     for (int k = 0; k < 48; k++) begin
       case (k % 4)
         0: pool[k] = LineW'({$urandom, $urandom});
-        1: pool[k] = line_in_set(full_index(pool[k-1]), LineW'({$urandom, $urandom}));
+        1: begin
+          run = int'($urandom % 3);
+          pool[k] = partner(pool[k-1], 1 + int'($urandom % 3), run != 2, run != 1);
+        end
         2: pool[k] = alias_of(pool[k-(1+$urandom%2)]);
         default: begin
           run = int'($urandom % 3);
-          pool[k] = line_in_set(
-              (run == 0) ? 0 : (run == 1) ? int'(LastIndex) : full_index(
-                  pool[k-3]
-              ),
-              LineW'({
-                $urandom, $urandom
-              })
-          );
+          probe = (run == 0) ? {LineW'($urandom) << 32} : (run == 1) ? last_line : pool[k-3];
+          pool[k] = partner(probe, 1 + int'($urandom % 3), 1'b1, 1'b1);
         end
       endcase
     end
