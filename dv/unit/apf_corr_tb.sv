@@ -782,7 +782,8 @@ module apf_corr_tb;
     expect_lines("Y replaced A at distance 2", '{y, E});
 
     // A is written with stamp 0 and X with stamp 256 after 254 fillers, so the two ages are equal
-    // when Y is written and way 1 is replaced although A is older.
+    // when Y is written and way 1 is replaced although A is older. Fillers of the reduced build
+    // can hit each other's entries, so only the probes are compared here.
     start("equal ages replace way 1");
     set_static(1, 1);
     x = partner(A, 1, 1'b1, 1'b1);
@@ -793,6 +794,7 @@ module apf_corr_tb;
     send(x);
     send(C);
     drain();
+    seen.delete();
     walk('{y, D});
     probe_lines('{A, x, y});
     expect_lines("Y replaced X on the tie", '{B, D});
@@ -812,6 +814,7 @@ module apf_corr_tb;
     send(y);
     send(D);
     drain();
+    seen.delete();
     probe_lines('{A, x, y});
     expect_lines("Y replaced X, A's age wrapped", '{B, D});
 
@@ -831,6 +834,7 @@ module apf_corr_tb;
     send(x);
     send(C);
     drain();
+    seen.delete();
     walk('{y, D});
     probe_lines('{A, x, y});
     expect_lines("Y replaced X on the tie after a flush", '{B, D});
