@@ -620,6 +620,125 @@ tests that fill a full-size table, and the exact-mode tests whose requests
 would reach 8 in flight, because exact mode at the reduced size holds only
 below that count. The build and the run take about 3 minutes at ``JOBS=2``.
 
+Reference model self-test
+-------------------------
+
+``make model-test`` builds ``dv/model/test_model.c`` with the model at the full
+sizes and again with ``-DAPF_SMALL``, and runs both. Each run prints the number
+of checks passed and failed and exits non-zero on any failure. Both runs and
+their builds take about 7 seconds. Checks that need a full-size table are left
+out of the reduced run, each with its reason beside the call.
+
+For the correlation engine the self-test checks the two index functions on
+worked examples, that index and tag give back line bits 31:0 in both ways,
+that the fold takes every way-0 index once for the 2,048 lines of one tag, and
+that the sum of the multiplier's eight signed digits gives the product. The
+model exports its table lookups (``corr_index0``, ``corr_index1``,
+``corr_tag0``, ``corr_tag1``, ``corr_row0``, ``corr_row1``, ``corr_find`` and
+``corr_entry``) and ``corr_apply``, which applies one access to the table
+alone. ``corr_index``, ``corr_set`` and ``corr_tag`` are kept as the way-1
+names. With ``corr_apply`` the self-test steps through the stamp rule: way 0
+first, then the invalid way 1, the way trained longer ago replaced, no stamp
+or count moved by a prediction, a stamp renewed by a training hit, way 1
+replaced on equal ages 256 writes apart, and an entry 512 writes old that
+reads as new. Through the whole engine it checks the ways, the training write
+at distance 1 onto the row that the previous line has just written, lines
+2^32 lines apart, and that a flush sets ``T`` to 0 and empties the history.
+
+At the full size the self-test also measures the list properties that the
+interface specification lists for the successor table, with the table alone
+at distance 1 and degree 2. A line counts as kept when its access in the
+second of two walks proposes the next line of the list. The run prints the
+worst case of each property and every packed node size under 50%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked
+     - Measured
+   * - Packed nodes of 16 to 4,096 bytes in steps of 8, from byte 0x8000000
+     - every size keeps 50%
+     - no size under 50%, worst 4,048 bytes (62.5%)
+   * - Runs of 2,048 lines at pitches 2^0 to 2^19, aligned start
+     - every line
+     - every line
+   * - The same from 15 random starts each
+     - 75%
+     - worst 85.0% (pitch 1)
+   * - 2,048 consecutive lines across 2^11 to 2^14 and 2^21 to 2^31
+     - every line
+     - every line
+   * - The same across 2^15 to 2^20
+     - 75%
+     - worst 80.5% (2^19)
+   * - 2,048 random lines in 64 MiB, 32 lists
+     - mean of 90%
+     - mean 91.9%, worst 90.8%
+   * - Two-level grids of 2,048 distinct lines (1,028 grids), random order
+     - mean of 90%, each 40%
+     - mean 93.4%, worst 42.5%
+
+Correlation unit testbench
+--------------------------
+
+``make unit-corr`` runs ``dv/unit/apf_corr_tb.sv`` on ``apf_corr`` alone. The
+testbench holds its own reference of the successor table, written from the
+specification (two ways with their own index and tag, stamps and the training
+count ``T``), of the history, the exit spacing and the sweep. It compares every
+burst push of the engine with the reference, the exit of every access in every
+cycle and the sweep window. Directed tests compare the candidates at the port
+with lines written out in the test.
+
+Lines for the directed tests are built per way. A line with a given way-0
+index and tag is found by undoing the fold, and one with a given way-1 index
+and tag from the inverse of the multiplier. A partner of a line shares both of
+its rows, only its way-0 row or only its way-1 row, with other tags. To read
+entries without training them the tests probe at distance 64, which never
+trains in the reduced build and in the full one trains only a filler 64 places
+back. The tests of the table are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - free entry beside A
+     - A partner on both rows, on the way-0 row or on the way-1 row takes the
+       entry left invalid, and both lines keep their successors
+   * - the older way is replaced
+     - At distance 1 and 2, a third line on both rows replaces the way trained
+       longer ago
+   * - a training hit renews the stamp
+     - A training write that finds its successor already recorded still
+       renews the stamp, also at distance 2
+   * - equal ages replace way 1
+     - 254 fillers put the way-0 and way-1 stamps 256 writes apart, and way 1
+       is replaced on the tie
+   * - an age of 256 writes reads 0
+     - The older entry reads as new 256 writes later and is kept
+   * - stamps after a flush
+     - The tie repeated after a flush taken at a count of 3
+   * - distance 1 back to back
+     - The training write of P onto the row that the access before P has just
+       written, for a line on one and on both rows, and a hit that must write
+       one way only
+   * - last row and row 0, 8 MiB straddle
+     - Rows at both ends of each way, lines 2^32 apart, and a run across 8 MiB
+       (and at a 4 KiB pitch in the full build) that skips a line whose rows
+       are both taken and then predicts every successor
+   * - random traffic
+     - 30,000 accesses over 48 lines (random lines, partners, aliases and
+       lines on the end rows) with random settings, stalls, levels, enables
+       and flushes, so ``T`` wraps many times
+
+The value of ``T`` cannot be seen at the ports. A flush clears every entry, and
+only differences of stamps written since then decide, so the flush test shows
+only that the rule works from the flush as it does from reset. The unit target
+builds the full size only. The testbench also builds with ``APF_SMALL``
+defined, where the test at the 4 KiB pitch is left out, but no target runs
+it.
+
 Formal proofs
 -------------
 
