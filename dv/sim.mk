@@ -60,6 +60,21 @@ RUN_TESTS = $(PERF_FIRST) dv/tests/list.txt > $(SIM_DIR)/list.txt && \
 sim-run: $(SIM_BIN)
 	$(RUN_TESTS)
 
+# The runs of the named tests as the list gives them, for example
+# make sim-test TESTS="corr_degree evicted_entry". A name without a run in the list fails.
+TESTS ?=
+
+.PHONY: sim-test
+
+sim-test: $(SIM_BIN)
+	test -n "$(TESTS)"
+	awk -v names="$(TESTS)" 'BEGIN { count = split(names, list); for (i = 1; i <= count; i++) want[list[i]] = 1 } \
+	  { sub(/\#.*/, "") } NF && ($$1 in want) { print; seen[$$1] = 1 } \
+	  END { for (name in want) if (!(name in seen)) { print "no run of " name " in the list" > "/dev/stderr"; \
+	  failed = 1 } exit failed }' dv/tests/list.txt > $(SIM_DIR)/list_selected.txt
+	python3 dv/tb/run_tests.py --sim $(SIM_BIN) --list $(SIM_DIR)/list_selected.txt \
+	  --known dv/tests/known_failing.txt --logs $(SIM_DIR)/logs --jobs $(SIM_JOBS)
+
 # REDUCED CONFIGURATION
 # APF_SMALL selects SmallCfg for the design and the testbench and the reduced sizes of the
 # reference model's header, and a short list of top-level tests runs on that build.
@@ -112,7 +127,7 @@ $(COV_DIR)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) $(COV_
 coverage: coverage-build
 	rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/annotate
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
-	$(PERF_FIRST) $(COV_LIST) | awk 'NR == FNR { if (NF) skip[$$1] = 1; next } $$1 in skip { next } \
+	$(PERF_FIRST) $(COV_LIST) | awk 'FILENAME == ARGV[1] { if (NF) skip[$$1] = 1; next } $$1 in skip { next } \
 	  { print $$0 " +verilator+coverage+file+$(COV_DIR)/data/" $$1 "." $$2 ".dat" }' \
 	  dv/coverage/skip.txt - > $(COV_DIR)/list.txt
 	awk '{ name = $$1; $$1 = ""; print "SKIP " name ":" $$0 }' dv/coverage/skip.txt > $(COV_DIR)/runs.txt

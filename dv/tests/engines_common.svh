@@ -700,11 +700,12 @@ endfunction
 // One trace from a fresh L2 and a reset block, in the reset configuration or with the block
 // disabled, started once the table sweep has ended.
 task automatic eng_perf_trace(input string name, input bit large_page, input bit enabled,
-                              input longint pass_length, output eng_perf_t result);
+                              input longint pass_length, output eng_perf_t result,
+                              input int latency = 60);
   longint start;
   logic [31:0] ctrl;
 
-  perf_fresh(60);
+  perf_fresh(latency);
   eng_pass_length = pass_length;
   eng_pass_seen = 0;
   eng_pass_primary = 0;
