@@ -1685,11 +1685,11 @@ static void test_spatial_due_sampling(void) {
 }
 
 // CORRELATION ENGINE
-// Lines 2^32 apart have equal index and tag in both ways, so they are one
-// line to the table
 #define CORR_INVERSE 0x621C2071u  // 0x3BFBA091 * 0x621C2071 = 1 modulo 2^32
 #define CORR_TAG_LIMIT (1u << 21)
 
+// Lines 2^32 apart have equal index and tag in both ways, so they are one
+// line to the table
 static uint64_t corr_alias(uint64_t line) { return line + (1ull << 32); }
 
 // Way 0: the tag is L[31:11], and x ^ (x >> 5) ^ (x >> 10) undoes the fold of
@@ -1749,7 +1749,7 @@ static void test_corr_index(void) {
   // Worked examples
   expect_value(corr_index0(0x600123), 0x52B, "corr index: index0 of 0x600123 is 0x123 ^ 0x009 ^ 0x400 ^ 0x001");
   expect_value(corr_tag0(0x600123), 0xC00, "corr index: tag0 of 0x600123 is bits 31:11");
-  expect_value(corr_index0(0x20), 0x21, "corr index: index0 of line 32 takes bit 5 twice");
+  expect_value(corr_index0(0x20), 0x21, "corr index: index0 of line 0x20 folds bit 5 onto bit 0");
   expect_value(corr_index0(0xFFFFFFFF), 0x400, "corr index: index0 of all ones");
   expect_value(corr_tag0(0xFFFFFFFF), 0x1FFFFF, "corr index: tag0 of all ones");
   expect_value(corr_index1(0x600123), 0x32B, "corr index: index1 of 0x600123 is product bits 31:21");

@@ -668,7 +668,7 @@ module apf_corr_tb;
     $display("apf_corr_tb: index functions");
     check("index0 of 0x600123 is 0x123 ^ 0x009 ^ 0x400 ^ 0x001", (index0_of(46'h60_0123) == 11'h52B
           ) && (tag_of(0, 46'h60_0123) == 21'hC00));
-    check("index0 of line 32 takes bit 5 twice", index0_of(46'h20) == 11'h021);
+    check("index0 of line 0x20 folds bit 5 onto bit 0", index0_of(46'h20) == 11'h021);
     check("index0 of all ones", index0_of(46'hFFFF_FFFF) == 11'h400);
     check("index1 and tag1 of 0x600123", (index1_of(46'h60_0123) == 11'h32B) && (tag_of(
           1, 46'h60_0123) == 21'h0_784D3));
