@@ -295,18 +295,29 @@ sweep after reset before the first access. On top of the model's checks, each te
 lines it sees with a reference of its own. ``engines_common.svh`` holds the monitor, the
 helpers and that reference. For the spatial engine it is the replay order of a pattern (nearest
 offset first, the higher one on equal distance, within the distance and at most four times the
-degree). For the correlation engine it is the successor table and history of the
-specification, fed with the recorded port accesses through a model of the recent-line filter,
-with the recent-issue filter applied to its candidates. The correlation tests keep their
+degree). For the correlation engine it is the skewed successor table (both index functions,
+the training stamps and the replacement rule) and the history of the specification, fed with
+the recorded port accesses through a model of the recent-line filter, with the recent-issue
+filter applied to its candidates. Its index and tag helpers carry the reference model's names
+(``corr_index0``, ``corr_index1``, ``corr_row_of``, ``corr_tag_of``, ``corr_find`` and
+``corr_victim``), but the testbench computes them itself. The correlation tests keep their
 accesses 25 cycles apart, so every candidate of an access is out before the next one.
 
 A spatial pattern is stored only when its generation is replaced, and it is replayed only once
 a second generation of the same trigger has shared a line with it besides the trigger. The
 spatial tests therefore learn each footprint twice, and allocate 63 or more fresh regions after
 each generation, before they replay it. The correlation tests walk chains of lines 128 KiB
-apart, which share one L2 set and therefore miss on every pass. Another line of a successor
-set is built from the product of the index hash, with some tag bits flipped, times the inverse
-of the multiplier, and a line 2^32 lines on has the same set and tag.
+apart, which share one L2 set and therefore miss on every pass. A line conflicts with another
+only when both of its entries are taken, so the tests choose their lines by both index
+functions:
+
+* Lines that must keep their entries are drawn at random in one L2 set until no two of them
+  share an entry of either way (``corr_spread_lines``). Each then takes way 0.
+* Lines that share both entries of a line are the way-1 partners (the product with some tag
+  bits flipped, times the inverse of the multiplier) whose way-0 index is also the line's
+  (``corr_alias``). Two such lines in one L2 set are found as a repeat among random lines of
+  the set.
+* A line 2^32 lines on has the same indices and tags in both ways.
 
 .. list-table::
    :header-rows: 1
@@ -334,8 +345,9 @@ of the multiplier, and a line 2^32 lines on has the same set and tag.
        uses the static row and keeps it, level 0 passes one trigger in eight, and used lines
        bring the engine back to 1 at the second epoch end at level 0
    * - ``corr_predict_train``
-     - Two lines of one set with different tags and a third with the same set and tag,
-       walked in a chain three times at distance 1 and degree 2
+     - Two lines that share both entries with different tags, so one takes way 0 and the
+       other way 1, and a third with the first one's entries and tags, walked in a chain
+       three times at distance 1 and degree 2
    * - ``corr_distance``
      - Chains of 72 lines at distance 1 and then 64, the history carried across the change
    * - ``corr_degree``
@@ -347,9 +359,9 @@ of the multiplier, and a line 2^32 lines on has the same set and tag.
      - Static and adaptive epochs of 1,024 accesses, levels 2, 1, 1, 0, 0 and 1 through probes
        whose successors are never used and a walk whose successors are
    * - ``corr_column_walk``
-     - 2,048 rows 64 KiB apart walked four times at a static distance of 16. At most two rows
-       share a successor set, and every row must be proposed once in each later pass. The
-       later-pass coverage is printed without a target
+     - 2,048 rows 64 KiB apart walked four times at a static distance of 16. Way 0 gives
+       every row an entry of its own, and every row must be proposed once in each later
+       pass. The later-pass coverage is printed without a target
 
 Table sweep tests
 -----------------
@@ -362,7 +374,7 @@ appear. ``STATUS`` is polled until bit 8 clears, which must happen within one cy
 of the longer sweep. Because the intake FIFOs hold no backlog at this rate, an access
 presented at edge ``E`` leaves at ``E + 4``. Each intake drop counter must grow by exactly the
 number of accesses that leave inside the sweep (2,048 cycles for each engine, one pattern
-entry or one successor set a cycle, and misses only for the correlation engine). The growth is taken from a read before the
+entry or one row of each successor way a cycle, and misses only for the correlation engine). The growth is taken from a read before the
 traffic, because the training before it can fill the correlation engine's intake FIFO.
 
 .. list-table::
@@ -384,20 +396,35 @@ These runs use the block's reset configuration (every engine enabled, cap 48) an
 memory, with a fresh L2 for each run and the trace started once the sweep has ended. They are
 measured against a run of the same trace with the block disabled.
 
-``perf_list_walk`` walks a linked list twice. Its figures are taken from the training port
-during the second pass: prefetch hits (first uses and late merges, told apart by whether the
-line is still in a prefetch MSHR) over the primary misses of the disabled run. The 2,048-node
+``perf_list_walk`` walks a 2,048-node linked list twice. Its figures are taken from the
+training port during the second pass: prefetch hits (first uses and late merges, told apart by
+whether the line is still in a prefetch MSHR) over the primary misses of the disabled run. The
 list places its nodes 128 KiB apart on 2 MiB pages, so 32 nodes share each of 64 L2 sets and
 the second pass misses without prefetching. Its second-pass coverage must be at least 0.50, and
-the figure gives the number of successor sets its nodes take. The 40,000-node list is larger
-than the L2 (32,768 lines) and is reported beside it with the bound 4,096 / nodes that the
-successor table sets, without a target. The test also fails when a
-disabled second pass misses on fewer than nine nodes in ten, because the list would then not
-measure the prefetcher.
+the figure gives the number of entries of each successor way that its nodes can take. Every
+list test also fails when a disabled second pass misses on fewer than nine nodes in ten,
+because the list would then not measure the prefetcher.
+
+``perf_list_large`` walks the 40,000-node list, which is larger than the L2 (32,768 lines), in
+the same way. Its second-pass coverage is reported with the bound 4,096 / nodes that the
+successor table sets, without a target. It is the longest run of the list, so it has a test
+of its own and runs beside the others. Its disabled run takes a 4-cycle memory, because
+without prefetches each load of the walk waits for the one before it, and the L2 then sees the
+same accesses in the same order at any latency. This gives the same figures as a 60-cycle
+disabled run in a tenth of the cycles.
+
+``perf_list_packed`` walks lists of 2,048 equal nodes packed one after another from one base
+(a node of ``s`` bytes puts the next node ``s / 64`` lines on), in a shuffled order, at node
+sizes of 272, 1,088, 2,016, 4,032 and 4,048 bytes. A successor table indexed by the
+multiplicative hash alone served the first two sizes poorly and the next two worst of all, and
+4,048 bytes is the worst size of the skewed table in the specification. Each list fits in the
+L2, so the testbench's L2 drops every line it holds between the passes (``l2.evict_all()``,
+which reports unused prefetched lines as evicted unused), as the traffic of other cores would.
+Every size must keep a second-pass coverage of at least 0.50, and each prints its own figure.
 
 ``perf_list_random`` walks a 2,048-node list twice in the same way, with its nodes at random
 lines of a 64 MiB pool. The nodes lie on 64 random L2 sets, so the disabled second pass
-misses, and their line bits 19:11 are random, so they fill the successor sets as random keys
+misses, and their line bits 19:11 are random, so they fill the successor entries as random keys
 do. Its second-pass coverage must be at least 0.50.
 
 ``perf_kernels`` runs ``hash_probe`` and ``gather`` and reports coverage, accuracy and
@@ -475,10 +502,10 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
    * - ``evicted_entry``
      - Feedback for a line whose table entry was evicted. For each engine alone: slow last
        requests, then a replaced stride entry, reused stream trackers, ended spatial
-       generations or successor entries replaced by two lines of their set, then a late merge, a first use and an
-       evicted unused line. ``STATUS`` must count every request still waiting for its fill
-       done, the usage counters must match the port by source, and exact mode checks the
-       later candidates
+       generations or successor entries replaced by two lines that share both entries of
+       each, then a late merge, a first use and an evicted unused line. ``STATUS`` must count
+       every request still waiting for its fill done, the usage counters must match the port
+       by source, and exact mode checks the later candidates
    * - ``perf_all_engines``
      - The coverage, accuracy and timeliness targets in the reset configuration (every engine
        enabled) on unit stride and on struct strides of 24, 48, 80, 96 and 160 bytes, 2 MiB
@@ -594,6 +621,9 @@ to ``build/sim/logs/``. A run passes when the simulation prints ``TEST PASSED
 line saying whether every failure is listed in ``known_failing.txt``, and the
 closing line ``N passed, M failed``. It exits non-zero for any failure
 not listed there, and it reports a listed test that passed.
+
+``make sim-test TESTS="corr_degree evicted_entry"`` runs only the lines of the named tests
+in the same way, and fails on a name that has no line in the list.
 
 To debug one run, call the binary with the plusargs from the first line of its
 log and add ``+port_log``, which prints every training access, issue request,
