@@ -494,16 +494,26 @@ list.
   in steps of 8: every size keeps at least 50% of its lines. The worst is
   4,048 bytes (62.5%).
 * Runs of 2,048 lines at a pitch of 2^k lines, k from 0 to 19, keep every line
-  when they start at a multiple of 2^(k + 11) lines. Over 15 random starts for
-  each pitch the worst run keeps 85.0% (pitch 1).
+  when they start at a multiple of 2^(k + 11) lines. From other starts a run
+  can keep less. Over 15 starts for each pitch, drawn from a fixed seed, the
+  worst keeps 85.0% (pitch 1).
 * 2,048 consecutive lines centred on line 2^n keep every line for n from 11 to
   14 and from 21 to 31. For n from 15 to 20 the two halves of the run fall on
   the same 1,024 way-0 entries, and the worst (n = 19) keeps 80.5%.
 * 2,048 lines at random addresses in 64 MiB keep a mean of 91.9% (32 lists).
 * Two-level grids of 2,048 distinct lines (``a`` lines ``2^i`` apart at each
   of ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
-  and ``j`` from 0 to 20, 1,028 grids), walked in random order, keep a mean of
-  93.4%, and the worst (128 lines 2^15 apart at heads 2^8 apart) keeps 42.5%.
+  and ``j`` from 0 to 20, 1,028 grids, from line 0x100000), walked in an
+  order drawn from a fixed seed, keep a mean of 93.4%, and the worst keeps
+  about 43%.
+* Grids with heads or lines 2^21 to 2^27 lines apart (952 more grids below
+  line 2^32) are handled worse, because way 0 folds ``L[31:22]`` onto the index
+  bits where the low line bits also land. 104 of them keep less than 50%, and
+  the worst keeps 19.9%. An example is 128 consecutive lines at each of 16
+  heads 2^26 lines (4 GiB) apart.
+* The figures above are for lists of 2,048 lines, half the table. Packed lists
+  of 4,096 nodes fall below 50% at 29 of the 511 node sizes, and the worst
+  keeps 37.6%.
 
 An entry holds a valid bit, the tag of its way, ``succ0`` (the most recent
 successor), ``succ1`` with its own valid bit (the previous different
@@ -543,7 +553,9 @@ degree ``G`` from the engine's settings::
     push M into the history
 
 A line is allocated only when neither way holds it, so it sits in at most one
-way. The way replaced is the one trained longer ago, counted in training
+way. An access that left its intake FIFO while the engine was enabled makes
+its training write, steps ``T`` and enters the history even when the engine is
+disabled before the write. Only later accesses are discarded. The way replaced is the one trained longer ago, counted in training
 writes, and way 1 on a tie. Ages are taken modulo 256, so an entry untrained
 for 256 writes or more can look younger than it is. Only the way that is
 written changes.
@@ -552,7 +564,7 @@ A prediction changes neither a stamp nor ``T``, so a line that keeps
 predicting without training ages out. At distance 1 the training write of P
 starts from ``e0`` and ``e1`` as P's own prediction read them, with every
 training write to those two entries since then applied, P's own training write
-among them when P's entry is also the entry of the line before P, and with
+among them when it wrote ``e0`` or ``e1``, and with
 ``T`` as it is at the write. It therefore equals the table's current content,
 as at larger distances, where both entries of P are read again.
 
@@ -938,7 +950,8 @@ because ``y[25:0]`` depends only on them, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
 yields a wrong candidate and nothing else. The reduced way-1 index comes from
 low product bits, which mix less than the top ones, so 16 consecutive lines
-use only about 3 of its 32 entries; way 0 gives them 16.
+use only about 3 of its 32 entries. Way 0 gives them 16 entries when they stay
+inside one aligned block of 32 lines, and 8 at worst.
 
 The pollution filter of 256 bits fills much sooner than the full filter. At
 the reset clear interval it is nearly full before it is cleared, so the reset
@@ -1282,6 +1295,10 @@ Where requests meet
    * - Correlation prediction and training on one index
      - The access predicts first and trains after, and the next access sees
        the training write
+   * - Correlation training write and a disable of the engine
+     - An access that left while the engine was enabled makes its training
+       write, steps ``T`` and enters the history. Accesses that leave later
+       are discarded
    * - Flush while a table sweep runs
      - The sweep starts again in the flush cycle
 

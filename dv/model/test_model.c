@@ -1949,17 +1949,25 @@ static void test_corr_list_properties(void) {
          100.0 * random_worst);
   expect(random_sum / 32 >= 0.9, "corr properties: random lines in 64 MiB keep a mean of 90% or more");
 
-  // Two-level grids walked in random order
+  // Two-level grids walked in random order, i and j up to 20 and, as a stated limit, up to 27
   state = 0x9E3779B97F4A7C15ull;
-  double grid_sum = 0.0, grid_worst = 2.0;
-  int grids = 0, grid_a = 0, grid_i = 0, grid_j = 0;
+  double grid_sum = 0.0, grid_worst = 2.0, far_worst = 2.0;
+  int grids = 0, grid_a = 0, grid_i = 0, grid_j = 0, far_grids = 0, far_under = 0;
   for (int a = 16; a <= 128; a *= 2)
-    for (int i = 0; i <= 20; i++)
-      for (int j = 0; j <= 20; j++) {
+    for (int i = 0; i <= 27; i++)
+      for (int j = 0; j <= 27; j++) {
         for (int k = 0; k < 2048; k++) lines[k] = 0x100000 + ((uint64_t)(k / a) << j) + ((uint64_t)(k % a) << i);
         if (!corr_distinct(lines, 2048)) continue;
+        // Lines 2^32 apart are one line to the table
+        if (lines[2047] >> 32) continue;
         corr_shuffle(lines, 2048, &state);
         double kept = corr_walk(lines, 2048) / 2048.0;
+        if (i > 20 || j > 20) {
+          far_grids++;
+          if (kept < 0.5) far_under++;
+          if (kept < far_worst) far_worst = kept;
+          continue;
+        }
         grid_sum += kept;
         grids++;
         if (kept < grid_worst) {
@@ -1971,8 +1979,29 @@ static void test_corr_list_properties(void) {
       }
   printf("corr grids: %d grids, mean %.1f%%, worst %.1f%% (%d lines 2^%d apart at heads 2^%d apart)\n", grids,
          100.0 * grid_sum / grids, 100.0 * grid_worst, grid_a, grid_i, grid_j);
+  printf("corr grids with i or j from 21 to 27: %d grids, %d under 50%%, worst %.1f%%\n", far_grids, far_under,
+         100.0 * far_worst);
   expect(grids > 0 && grid_sum / grids >= 0.9, "corr properties: two-level grids keep a mean of 90% or more");
   expect(grid_worst >= 0.4, "corr properties: every two-level grid keeps 40% or more");
+  expect(far_grids > 0 && far_worst >= 0.15, "corr properties: grids with i or j from 21 to 27 below 2^32 lines keep 15% or more");
+
+  // Packed lists of 4,096 nodes, twice the length the packed figure is stated for
+  static uint64_t long_lines[4096];
+  int long_under = 0;
+  double long_worst = 2.0;
+  for (int size = 16; size <= 4096; size += 8) {
+    int count = 0;
+    for (int n = 0; n < 4096; n++) {
+      uint64_t line = (CORR_PACKED_BASE + (uint64_t)n * (uint64_t)size) >> 6;
+      if (count == 0 || long_lines[count - 1] != line) long_lines[count++] = line;
+    }
+    double kept = (double)corr_walk(long_lines, count) / count;
+    if (kept < 0.5) long_under++;
+    if (kept < long_worst) long_worst = kept;
+  }
+  printf("corr packed lists of 4,096 nodes: %d of 511 sizes under 50%%, worst %.1f%%\n", long_under,
+         100.0 * long_worst);
+  expect(long_worst >= 0.3, "corr properties: packed lists of 4,096 nodes keep 30% or more");
 }
 
 // STAMPS
