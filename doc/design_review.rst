@@ -328,7 +328,9 @@ line modulo 2047. The first draft of both had the faults N-14 to N-21, and the
 specification was changed for each. The list-walk test then showed that the
 modulo-2047 index folds power-of-two grids (N-22), so the index became a
 multiplicative hash, which got its own review (N-23 to N-29). N-16 to N-18
-applied to the modulo-2047 index only.
+applied to the modulo-2047 index only. The multiplicative index still lost
+packed lists at some node sizes (N-23), so the table became skewed, and the
+skewed table got the same review (N-30 to N-36).
 
 .. list-table::
    :header-rows: 1
@@ -418,18 +420,20 @@ applied to the modulo-2047 index only.
        six lines in a set. The second pass covers 41%. Of the node sizes from
        16 to 4,096 bytes in steps of 8, 69 of 511 fall below 50%.
      - medium
-     - Stated, with the worst sizes. Another multiplier halves the count at
-       best. A skewed table, with its own hash for each way, would remove
-       most of these and is not built.
-     - Specification text
+     - The table is skewed (N-30): way 0 takes a fold of the low line bits,
+       way 1 the multiplicative hash. Every node size from 16 to 4,096 bytes
+       now keeps 50% or more, the worst 62.5% (4,048 bytes).
+     - Model self-test, ``perf_list_packed``
    * - N-24
      - 2,048 consecutive lines use 1,430 sets, 618 of them twice, so further
        lines meet full sets sooner than random lines. Two pools of 1,024
        consecutive nodes on two random 2 MiB pages fall below 50% in 22% of
        placements.
      - medium
-     - Stated.
-     - Specification text
+     - Way 0 gives consecutive lines an entry each within an aligned block of
+       2,048 lines. Runs that straddle 2^15 to 2^20 still share way-0 rows
+       and keep 80.5% at worst, stated.
+     - Model self-test
    * - N-25
      - The run property was sampled at 30 starts, and its reason was not
        given. The sets of a run are one pattern for every start, because
@@ -464,3 +468,55 @@ applied to the modulo-2047 index only.
      - low
      - The digits and the truncation are stated.
      - ``unit-corr`` (hash against a plain multiply)
+   * - N-30
+     - Lists of 2,048 packed 272-byte nodes keep 41% of their second pass under
+       the multiplicative index, and 69 of the 511 node sizes from 16 to 4,096
+       bytes fall below 50%.
+     - medium
+     - Skewed table, each way a bank of its own read at its own index in one
+       slot, replacement of the way trained longer ago by an 8-bit stamp.
+     - Model self-test, ``perf_list_packed``, ``unit-corr``
+   * - N-31
+     - An access B leaves its FIFO while the engine is enabled, and a
+       ``CTRL`` write disables the engine in the same cycle. Whether B's
+       training write, its step of ``T`` and its history push still happen
+       was open, and the front end's "stops its training at once" read as no.
+     - medium
+     - An access that left while enabled completes all three. Only later
+       accesses are discarded. A row of "Where requests meet" says so.
+     - Specification text, model
+   * - N-32
+     - 128 consecutive lines at each of 16 heads 2^26 lines apart crowd onto
+       256 way-0 rows and 774 way-1 rows and keep 23.8%. Grids with heads or
+       lines 2^21 to 2^27 lines apart were not in the stated figures.
+     - medium
+     - Stated as a limit with its figures (104 of 952 such grids under 50%,
+       worst 19.9%). A bit-reversed fold was worse.
+     - Model self-test
+   * - N-33
+     - The list figures hold for lists of 2,048 lines. Packed lists of 4,096
+       nodes fall below 50% at 29 of 511 node sizes.
+     - low
+     - Stated as a limit.
+     - Model self-test
+   * - N-34
+     - The pitch and grid figures came from sampled starts and orders whose
+       seed, base and count were not given.
+     - low
+     - The base and the fixed seed are stated, and a run from other starts
+       is said to keep less.
+     - Specification text
+   * - N-35
+     - The distance-1 rule applied P's own training write only when P's
+       entry was the entry of the line before P. After a flush, with
+       ``index0(A) = index0(B)``, B's write of A lands in B's way-0 row,
+       which C's training of B must then see as valid.
+     - low
+     - P's own training write is applied whenever it wrote ``e0`` or ``e1``.
+     - ``unit-corr`` (back-to-back writes)
+   * - N-36
+     - Reduced build: 16 consecutive lines that cross a block of 32 lines use
+       8 way-0 rows, not 16.
+     - low
+     - Restated.
+     - Reduced configuration text
