@@ -513,7 +513,7 @@ skewed table got the same review (N-30 to N-36).
        which C's training of B must then see as valid.
      - low
      - P's own training write is applied whenever it wrote ``e0`` or ``e1``.
-     - ``unit-corr`` (back-to-back writes)
+     - Specification text. No test builds this case on purpose
    * - N-36
      - Reduced build: 16 consecutive lines that cross a block of 32 lines use
        8 way-0 rows, not 16.
