@@ -7,8 +7,8 @@ task automatic test_perf_list_packed();
   localparam int Nodes = 2048;
   localparam real Target = 0.50;
   localparam logic [PaW-1:0] Base = 52'h0_9000_0000;
-  // 272 and 1,088 bytes, the two worst sizes under a multiplicative index alone (2,016 and
-  // 4,032 bytes), and the worst of the skewed table (4,048 bytes)
+  // 272 and 1,088 bytes, then 2,016 and 4,032 bytes, the two sizes that a multiplicative index
+  // alone served worst, and 4,048 bytes, the worst size of the skewed table
   int sizes[5] = '{272, 1088, 2016, 4032, 4048};
   string failures = "";
 
