@@ -37,9 +37,10 @@ The registers sit behind an APB4 slave. Every engine is enabled at reset.
   2,048 x 39 pattern history table in one SRAM macro with a searched 4-entry
   write buffer, and replay only of patterns that two generations confirmed.
 - Correlation engine: 4,096 successor entries (two successors each) in SRAM,
-  as 2,048 sets of two ways indexed by a multiplicative hash of the line, so a
-  list keeps its entries wherever its nodes lie, and a 64-entry history for
-  training at distance 1 to 64.
+  as a skewed table of two ways of 2,048, way 0 indexed by a fold of the low
+  line bits and way 1 by a multiplicative hash, with the way trained longer ago
+  replaced, so a list keeps its entries wherever its nodes lie and whatever
+  its node size, and a 64-entry history for training at distance 1 to 64.
 - Both SRAM tables are cleared by a hardware sweep after reset and after flush.
 - Issue queue: confidence pick, page or region clip, 64-entry recent-issue
   filter, 16-entry pending queue with merge, replacement and age limit, 48
@@ -121,9 +122,11 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | Issued per demand access, uniform random lines that recur in 32 L2 sets | below 10% by the third epoch from the first request | 8.3%, 2.4%, 3.1% in epochs 2 to 4 (the correlation engine issues from epoch 2), 4.1% or less in every later epoch (seed 2 alike) | perf_random_reuse |
 | First stride prefetch after the confirming access | 6 cycles | 6 cycles on lane 0, on lane 1, and on lane 1 behind lane 0 | latency6 |
 | List walk, second pass, 2,048 nodes in conflicting L2 sets | 50% | 99.2% (2,031 prefetch hits over 2,048 baseline misses, none late) | perf_list_walk |
-| List walk, second pass, 40,000 nodes (bound 4,096 / nodes = 10.2%) | none | 0.0% | perf_list_walk |
-| List walk, second pass, 2,048 nodes in pools that straddle 8 MiB | 50% | 87.5% (the same list one pool lower: 87.9%) | rev_corr_straddle |
-| List walk, second pass, 2,048 nodes at random lines in 64 MiB | 50% | 77.9% | perf_list_random |
+| List walk, second pass, 40,000 nodes (bound 4,096 / nodes = 10.2%) | none | 0.0% | perf_list_large |
+| List walk, second pass, 2,048 nodes in pools that straddle 8 MiB | 50% | 99.1% (the same list one pool lower: 99.1%) | rev_corr_straddle |
+| List walk, second pass, 2,048 nodes at random lines in 64 MiB | 50% | 91.1% | perf_list_random |
+| List walk, second pass, 2,048 packed nodes of 272, 1,088, 2,016, 4,032 and 4,048 bytes | 50% | 91.7%, 76.0%, 68.9%, 76.2%, 63.1% | perf_list_packed |
+| Successor table alone, packed lists of 2,048 nodes of 16 to 4,096 bytes in steps of 8 | 50% | every size, worst 62.5% (4,048 bytes) | make model-test |
 | Column walk at a 64 KiB pitch, 2,048 rows, later passes | none | 99.7%, every row proposed in every later pass | corr_column_walk |
 | Column walk at a 4 KiB pitch, 1,024 rows, later passes | 50% | 99.5% | rev_page_stride |
 | hash_probe kernel | none | 2.9% coverage, 64.8% accuracy, 92.5% timely | perf_kernels |
@@ -135,8 +138,7 @@ branches (615 of 617) after 11 exclusions, each with its reason in
 `dv/coverage/exclusions.txt`, and hit every one of its 28 cover points. The
 two branches not taken are the saturation of the level-0 count and of the
 backoff in `apf_feedback` (64 epoch ends at level 0, five failed climbs),
-which no test reaches. `perf_list_walk` is left out of the coverage run for
-its length (`dv/coverage/skip.txt`). `make mutants` killed 28 of the 30 rows
+which no test reaches. `make mutants` killed 28 of the 30 rows
 with their named tests, eqy proved one equivalent, and one is waived.
 The last `.ci/run` on this machine shared it with two layout runs and the
 full-size synthesis, starting on five cores, and took 63 minutes (lint 51 s,
@@ -217,12 +219,12 @@ Each line is a known gap of this version and its reason.
   demand access before it falls back. The backoff doubles the wait before the
   next climb (epochs 5 and 10 of `perf_random_runs`, then 8 epochs and more),
   but such an epoch recurs, at most once every 64 epoch ends at level 0.
-- The successor table's multiplicative index still puts some address sets on
-  few sets. Lists of equal nodes packed at 69 of the 511 sizes from 16 to
-  4,096 bytes in steps of 8 get under 50% of their second pass (272 bytes 41%,
-  1,088 bytes 9%), 2,048 consecutive lines use 1,430 sets, and lines 256 GiB
-  apart share an entry. The specification lists them. A skewed table, with a
-  hash of its own for each way, would remove most of them and is not built.
+- The skewed successor table still handles some address sets poorly, as the
+  model self-test measures and the specification lists: grids with heads or
+  lines 2^21 to 2^27 lines apart (104 of 952 keep under 50%, the worst
+  19.9%), packed lists of 4,096 nodes (29 of 511 node sizes under 50%, the
+  worst 37.6%), runs of consecutive lines that straddle 2^15 to 2^20 lines
+  (80.5% at worst), and lines 256 GiB apart, which share an entry.
 - A list larger than the L2 gets no coverage on its second pass (40,000
   nodes, 0.0% against a bound of 10.2%), because the successor table holds
   4,096 of its 40,000 successors and the walk overwrites them before they are
