@@ -1,0 +1,2 @@
+rtl/apf_pkg.sv
+rtl/apf_l2_pkg.sv
