@@ -397,6 +397,21 @@ power of two lines up to 256 spread over every bank (a stride of 4, 8 or 16
 lines puts one line in four in each bank), and so does a run of consecutive
 lines. Strides of 512 lines and more keep one bank.
 
+Requests and responses
+----------------------
+
+Each request port has an input queue of ``RequestEntries`` (2) requests.
+``req_ready_o`` is high while its queue has a free entry, outside reset, the
+post-reset sweep and a flush. The head of the queue goes to the arbiter of
+its line's bank, and the requests behind it wait, also when they are for
+another bank. A request taken in cycle ``h`` can issue in cycle ``h + 1``.
+
+Each bank has a response queue of ``Targets + 6`` entries, written at the end
+of F. Each response port sends one response a cycle, taken round robin from
+the banks whose oldest response is for that port. The responses of one bank
+leave in the order written, and the order between banks is free. A fill
+writes the responses of all its targets at once, and they leave one a cycle.
+
 Contracts
 ---------
 
@@ -886,3 +901,530 @@ data arrives, a write-back entry when its write ack arrives, and an install
 when it finishes. The memory returns both without waiting for the L2, and the
 L1 takes responses without waiting, so no set of waiting entries can block
 each other for ever.
+
+MSHRs
+-----
+
+Each bank has ``Mshrs`` MSHRs. An MSHR holds a line, a kind (demand or
+prefetch), up to ``Targets`` read targets (port and ID), a filling mark and a
+fill-done debt with the prefetch's source. A read miss allocates a demand
+MSHR with the read as its first target. An L2 prefetch miss allocates a
+prefetch MSHR with no target. Later reads of the line merge as targets until
+the MSHR holds ``Targets`` of them or its fill issues.
+
+The first demand read that merges into a prefetch MSHR reports late merge
+with the MSHR's source, and the MSHR becomes a demand MSHR. Its fill then
+installs the line without the prefetch mark, because the late merge was the
+line's first use. Later merges report nothing.
+
+Prefetch MSHR limit. An L2 prefetch allocates an MSHR only while the bank's
+prefetch MSHRs, counted with the allocations and late merges of older ops in
+the pipeline, number fewer than the limit (register ``PFLIMIT``, 12 at
+reset). A late merge takes its MSHR out of the count. Lowering the limit below
+the count revokes nothing.
+
+Fill-done debt. Every MSHR that a prefetch allocated owes exactly one fill
+done, with the prefetch's source, from its allocation until its fill writes
+the fill done into the event FIFO. A late merge changes the MSHR's kind, never
+its debt. A demand MSHR owes none, so a demand fill, with or without an error,
+sends no fill done. After an engine reset the debt is discarded instead of
+sent (see Resets).
+
+Each MSHR sends one memory read, with its ID and with the kind it has when the
+request is taken (0 demand, 1 prefetch). The order of the reads of different
+MSHRs and banks is free. The MSHR is marked filling when its fill issues, and
+from then on a read or write-back of the line retries. It is freed at the
+edge that ends the fill's F, and the freed MSHR is seen from the next cycle.
+
+Write-back entries
+------------------
+
+Each bank has ``WbEntries`` write-back entries and ``WbDataSlots`` data
+slots. A dirty victim of an install, a fill or a walk step takes an entry and
+a data slot at the edge that ends its F, and the slot takes the data that D
+read. The entry sends one memory write (line, ID, data). Its data slot is
+freed when the memory takes the write, and the entry keeps only the line
+until the write ack arrives. Every op compares its line with the entries, so
+no read or second write of the line reaches the memory before the ack.
+
+Keeping the line without its data lets 16 writes a bank wait for slow acks
+while four data slots turn over at the rate of the write channel. The order of
+the writes of different entries and banks is free, one a cycle over the L2.
+
+A dirty victim that finds no free entry or no free data slot (counting the
+entries and slots that the ops in E and F take) waits: a fill stays in the fill
+buffer and an install goes back to the retry queue. Both become eligible when
+an entry and a slot are free.
+
+Memory channels
+---------------
+
+``mem_read_req_o`` carries the MSHRs' reads and the hints. The bank's hint
+register holds one LLC hint until the channel takes it. ``mem_write_req_o``
+carries the write-back entries' writes.
+
+``mem_read_data_ready_o`` is high while the fill buffer of every bank has a
+free entry. Read data goes to the bank named by its ID and waits in the fill
+buffer (``FillEntries`` a bank) for its fill to issue. A fill leaves the
+buffer at the end of its F. A fill that waits for a write-back entry keeps its
+place, and another entry of the buffer may go ahead of it.
+
+Write acks are always taken. An ack frees the write-back entry named by its
+ID at the edge that ends the cycle of the ack, and the line compare sees the
+entry gone from the next cycle.
+
+Read data whose ID names no MSHR that waits for data, and an ack whose ID
+names no entry that waits for an ack, break the memory contract. The
+testbench flags them, and the L2's behavior after one is not specified.
+
+Prefetch queue
+--------------
+
+``prefetch_ready_o`` is high when all of these hold:
+
+* ``rst_ni`` and ``pf_rst_ni`` are high, the post-reset sweep has ended and
+  no drain after an engine reset is in progress;
+* prefetch enable (``CTRL`` bit 0) is set and no flush is in progress;
+* the prefetch queue of every bank has a free entry;
+* the event FIFO of every bank has at least ``EventMargin`` entries that are
+  neither full nor reserved.
+
+A prefetch that is taken goes into the queue of its line's bank
+(``PrefetchEntries`` a bank, first in first out). The head issues as a
+prefetch op at the lowest priority of the arbiter, while the bank's event
+FIFO has ``EventMargin`` entries free and unreserved. An L2 prefetch that
+misses becomes a prefetch MSHR and a memory read of kind 1. An LLC-only
+prefetch that misses becomes a hint, a memory read request of kind 2 that
+fills the LLC and gets no read data. Every prefetch ends with its fill done,
+at its F when it is dropped or becomes a hint, and at its fill otherwise.
+
+Age limit. Ages are counted in ticks of 16 cycles from a free-running
+counter, as in the engine. A prefetch written into the queue between two
+ticks reaches age ``N`` at the ``N``-th tick after its write. A head whose
+age has reached the limit (register ``PFAGE``, 16 ticks at reset) issues as
+a drop op ahead of the request ports, so a limit of ``N`` acts after between
+``16(N - 1) + 1`` and ``16N`` cycles in the queue, plus the wait for a slot.
+A drop ends with a fill done without victim.
+
+Event backpressure. The feedback port carries one event a cycle, and every
+filled L2 prefetch costs two events, its fill done and later its first use or
+eviction. The margin makes the prefetch queue, and then the prefetch port,
+wait while the event FIFOs back up, so that demand ops keep their event space
+in steady traffic. Filled prefetches are therefore limited to about one every
+two cycles over the whole L2, 32 bytes a cycle or 18.4 GB/s at 575 MHz, which
+is above a core's share of memory bandwidth.
+
+Events
+------
+
+Each bank has an event FIFO of ``EventEntries`` entries. An op writes its
+events into the space it reserved at the edge that ends its F. The feedback
+port sends one event a cycle, from the bank FIFOs that hold one, round robin
+among the banks, and ``feedback_o.valid`` is low in a cycle without one. No
+event is dropped. The events of one bank leave in the order written, and the
+order between banks is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``line``
+     - ``source``
+     - ``victim_valid``, ``victim_line``
+   * - Fill done
+     - Line of the prefetch
+     - Source of the prefetch
+     - Set with the evicted line when a fill of the prefetch's MSHR evicted
+       a valid line, else clear
+   * - Late merge
+     - Line of the MSHR
+     - Source of the MSHR
+     - Clear
+   * - First use
+     - Line of the hit
+     - Source recorded in the tag row
+     - Clear
+   * - Evicted unused
+     - Line of the victim
+     - Source recorded in the tag row
+     - Clear
+
+Observations
+------------
+
+The first lookup of every read writes one observation at the edge that ends
+its F: ``valid``, ``pc``, ``addr`` (the request's byte address), ``kind`` (0
+hit, 1 miss, 2 prefetch hit, as the outcome tables give) and ``large_page``.
+Write-backs, prefetches and reads issued again from the retry queue are not
+observed.
+
+The observation queue holds ``ObsEntries`` observations. Each cycle it takes
+the observations of all banks, bank 0 first, and one that finds it full is
+dropped and counted. It sends up to two a cycle on ``train_o``, oldest on lane
+0, and lane 1 is valid only when lane 0 is. An observation written at the end
+of cycle ``c`` can be on a lane in cycle ``c + 1``. The lanes carry no
+handshake, and the L2 sends them whether or not the engine is in reset.
+
+Flush
+-----
+
+Writing 1 to ``CMD`` bit 0 starts a flush in the cycle after the write. A
+flush writes back every dirty line, invalidates every line and leaves the L2
+empty, in this order:
+
+#. ``STATUS`` bit 0 (flush busy) is set. The request ports and the prefetch
+   port stop taking transfers. Requests already in the input queues are
+   still processed.
+#. Every queued prefetch issues as a drop op and ends with its fill done.
+#. The flush waits until the post-reset sweep has ended and the input queues,
+   the prefetch queues, the pipelines, the retry queues, the fill buffers and
+   every MSHR are empty.
+#. Each bank walks its sets in order, and in each set its ways in order, one
+   walk step a slot. A step evicts a valid way, writing back a dirty line and
+   reporting evicted unused for a marked one, and invalidates it. A step
+   issues only while a write-back entry and a data slot are free.
+#. The flush waits until every write-back entry has its write ack.
+#. Busy clears, and the ports take transfers again from the next cycle.
+
+Read data and write acks are taken throughout, and responses, events and
+observations go on leaving. A flush command while a flush is in progress is
+ignored. A full walk takes ``SetsPerBank x Ways`` slots a bank (8,192), more
+when the write channel or the event port cannot keep up with the dirty and
+marked lines.
+
+Post-reset sweep
+----------------
+
+The tag and data RAMs are not reset, and the state regfile rows are cleared
+by a sweep. In cycles 0 to ``SetsPerBank - 1`` after reset, where cycle 0 is
+the first cycle whose closing rising edge sees ``rst_ni`` high, every bank
+writes state row ``s`` to zero in cycle ``s`` (every way invalid, clean and
+unmarked, replacement bits zero). While the sweep runs no op issues, the
+request ports, the prefetch port and the read data channel are not ready, and
+``STATUS`` bit 1 is set. They are ready from cycle ``SetsPerBank`` (512, and
+16 in the reduced build), and a request presented in that cycle is taken. The
+APB slave serves transfers from cycle 0.
+
+Resets
+------
+
+Reset of the L2. While ``rst_ni`` is low no port takes a transfer: every ready
+output and every valid output is low, ``PREADY`` is low, and the training
+lanes and ``feedback_o`` carry no valid entry. Every control state, queue,
+MSHR, write-back entry, retry entry, fill buffer entry, register and counter
+returns to its reset value. The arrays are not reset and are qualified by the
+sweep.
+
+A reset of the L2 loses every transfer in flight, so the L1's request and
+response logic, the memory side and the engine must be in reset in every
+cycle in which ``rst_ni`` is low (the integrator combines the resets).
+Otherwise the engine would wait for fill dones that never come and the
+memory would return data for IDs that no longer exist. The L1 side and the
+memory side are never reset alone. Read data or a write ack for a transfer
+taken before the L2's reset breaks the memory contract.
+
+Reset of the engine alone. ``pf_rst_ni`` low with ``rst_ni`` high means that
+the engine is in reset and forgets its prefetches. Then:
+
+* ``prefetch_ready_o`` is low while ``pf_rst_ni`` is low.
+* Every prefetch in a prefetch queue is removed without a fill done, and
+  every fill done owed by an MSHR, by a prefetch op in the pipeline, or
+  waiting in an event FIFO is discarded instead of sent. Each discard is
+  counted.
+* The drain lasts from the first cycle of the engine's reset until the first
+  cycle in which ``pf_rst_ni`` is high, no MSHR owes a discarded fill done and
+  no prefetch taken before the reset is in the pipeline. ``STATUS`` bit 2 is
+  set during the drain, and ``prefetch_ready_o`` stays low.
+* MSHRs of those prefetches fill as usual, and their lines are installed
+  marked, so their later first use or eviction is reported as usual.
+
+Reads, write-backs, fills, observations and the other events go on during an
+engine reset. A prefetch presented in the first cycle after the engine's
+reset ends is taken when the drain has already ended. ``rst_ni`` low
+overrides ``pf_rst_ni``.
+
+Registers
+---------
+
+The register slave is APB4 with zero wait states and a 4 KiB map of 32-bit
+registers, like the engine's. ``PREADY`` is high in every cycle outside reset
+and low during reset. A transfer gets ``PSLVERR`` and changes nothing when:
+
+* the address is unmapped, including an address with ``PADDR[1:0]`` not zero
+  (read data is zero);
+* it writes a read-only register;
+* it writes with ``PSTRB`` other than ``4'b1111``;
+* it writes a value with any field outside its range (the whole register is
+  left unchanged).
+
+``PSTRB`` is ignored on reads and ``PPROT`` is ignored. Reserved bits read as
+zero and are ignored on writes. A write whose access phase is in cycle ``t``
+updates the register at the edge that ends cycle ``t``, and the L2 uses the
+new value from cycle ``t + 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (bits, reset, range)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 31:0 ``0x41504C01``
+   * - 0x004
+     - ``HWCFG``
+     - RO
+     - 3:0 banks; 7:4 set bits of a bank; 15:8 ways; 23:16 MSHRs a bank;
+       27:24 targets. ``0x04101094`` at full size, ``0x02040442`` reduced.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0 prefetch enable (1)
+   * - 0x00C
+     - ``PFLIMIT``
+     - RW
+     - 4:0 prefetch MSHR limit (12, 1 to 16; 3, 1 to 4 reduced)
+   * - 0x010
+     - ``PFAGE``
+     - RW
+     - 11:0 prefetch queue age limit in ticks of 16 cycles (16, 1 to 4095)
+   * - 0x014
+     - ``CMD``
+     - WO, reads 0
+     - 0 flush; 1 clear counters. Each bit acts once, in the cycle after
+       the write, when written as 1.
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0 flush busy; 1 sweep busy; 2 prefetch drain after an engine reset
+
+Clearing prefetch enable only lowers ``prefetch_ready_o``. Prefetches already
+queued issue as usual.
+
+Counters
+~~~~~~~~
+
+All counters are 32 bits, read-only, saturate at 2^32 - 1 and are cleared by
+reset and by the clear-counters command. A counter is exact once the L2 has
+been idle (no transfer on any port and nothing in flight) for 16 cycles. A read
+during traffic returns a value between the count of 16 cycles before its
+access phase and the count at it, and an event within 16 cycles of a clear may
+or may not be counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x100
+     - reads
+     - Read requests taken at either port
+   * - 0x104
+     - read hits
+     - Reads whose first lookup hit, marked or not
+   * - 0x108
+     - read misses
+     - Reads whose first lookup allocated an MSHR
+   * - 0x10C
+     - merges
+     - Lookups of reads that merged into an MSHR, first or later
+   * - 0x110
+     - late merges
+     - Late merge events
+   * - 0x114
+     - write-backs
+     - Write-back requests taken at either port
+   * - 0x118
+     - write-back misses
+     - Write-backs whose lookup missed and that became an install, once each
+   * - 0x11C
+     - retries
+     - Ops written into the retry queue, each time one is written
+   * - 0x120
+     - prefetches taken
+     - Prefetches taken at the prefetch port
+   * - 0x124
+     - prefetches dropped
+     - Prefetches that ended without a memory read or a hint (at the lookup,
+       at the age limit, by a flush, at a full hint register, or removed at
+       an engine reset)
+   * - 0x128
+     - prefetch fills
+     - Fills without error of MSHRs that a prefetch allocated
+   * - 0x12C
+     - LLC hints
+     - Hints taken by the read request channel
+   * - 0x130
+     - dirty evictions
+     - Memory write requests taken
+   * - 0x134
+     - memory errors
+     - Read data transfers with ``error`` set
+   * - 0x138
+     - observation drops
+     - Observations dropped at a full observation queue
+   * - 0x13C
+     - prefetch age-outs
+     - Prefetches dropped at the age limit
+   * - 0x140
+     - discarded fill dones
+     - Fill dones discarded after an engine reset
+
+Latency and throughput
+----------------------
+
+These are the L2's targets. The L2 has no testbench yet, so none of them has
+been measured.
+
+* A read hit that meets no other op is valid on its response port at most 8
+  cycles after its request transfer. The pipeline gives 7 (A in the cycle
+  after the transfer, F five cycles later, the response in the next cycle).
+* Every bank issues one op a cycle. Two read hits a cycle are sustained when
+  the two ports' lines fall in different banks, also with four retry entries
+  waiting in each bank.
+* 64 misses in flight (16 a bank) hide the memory latency. A miss costs its
+  bank one slot and its fill two.
+* With ``apf_top`` attached, a 60-cycle memory and the engine's kernels, the
+  engine's coverage, accuracy and timeliness targets hold as they do against
+  the engine testbench's L2 model.
+* Up to one filled L2 prefetch every two cycles over the whole L2, with no
+  demand op waiting for event space.
+* 575 MHz at the slow corner in ``make synth`` at full size, and the reduced
+  build through ``make pnr`` with one bank below 40,000 cells.
+
+Where requests meet
+-------------------
+
+Ops meet only inside one bank, because a line belongs to one bank. The
+outcome tables and the visibility rule decide every case. This table gives
+the cases that a test or a model must cover, with what the ports show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Requests of both ports for one bank in one cycle
+     - Round robin between the ports. The other request waits in its input
+       queue.
+   * - A fill, an eligible retry entry, an aged prefetch, a new request and
+       a queued prefetch in one bank in one cycle
+     - They issue in that order, one a slot
+   * - An op that cannot make its reservations
+     - Nothing issues in that slot, and no lower source takes it
+   * - Reads of one line from both ports, or from one port, in consecutive
+       slots or in one cycle
+     - The first hits or allocates an MSHR, and the next merges into it.
+       One memory read, every read answered.
+   * - A read whose Compare comes in or before the cycle in which its line's
+       fill issues
+     - The read merges and the fill answers it
+   * - A read whose Compare comes after its line's fill issued, up to the
+       end of the fill's F
+     - The read retries and hits when it issues again. No memory read.
+   * - A read that meets an MSHR with ``Targets`` targets
+     - The read retries until the fill has finished, then hits
+   * - A read and a write-back of one line from the two ports
+     - Order is free: the read returns the whole line from before or from
+       after the write-back
+   * - Write-backs of one line from both ports
+     - Order is free: the line ends with one of the two values, and every
+       read returns one whole value
+   * - A write-back hit and a fill or install in the same set one to five
+       slots later
+     - The fill sees the line dirty. A dirty victim is written back, and no
+       dirty data is lost.
+   * - A write-back and an MSHR of its line
+     - The write-back retries until the fill has installed the line, then
+       hits
+   * - A read or write-back and a write-back entry of its line
+     - It retries until the write ack has freed the entry, and a read then
+       gets the written data from memory
+   * - A write-back miss and a read of the line from the other port
+     - Order is free. A read ahead of the install misses, reads memory and
+       returns the old line, and the install waits for its fill. A read
+       that meets the install in the pipeline retries and returns the new
+       line.
+   * - Two installs in one set in consecutive slots
+     - The second sees the first's way as valid and most recently used and
+       takes another victim
+   * - An install and the slot three after it
+     - The slot is empty. At most three installs issue in six slots.
+   * - A prefetch and a demand read of one line
+     - Prefetch first: the read late-merges (late merge, prefetch hit) or
+       hits the marked line (first use, prefetch hit). Read first: the
+       prefetch is dropped with a fill done without victim.
+   * - Two prefetches of one line
+     - The second is dropped with a fill done
+   * - A prefetch and a retry entry of its line
+     - The prefetch is dropped with a fill done
+   * - A prefetch and a full prefetch MSHR count
+     - The prefetch is dropped with a fill done. A late merge of an older op
+       in the pipeline counts as done.
+   * - An LLC-only prefetch and a present line, an MSHR or a write-back
+       entry of it, or a full hint register
+     - The prefetch is dropped with a fill done
+   * - A fill with an error and merged reads
+     - Every target gets an error response, nothing is installed, and a
+       fill done without victim is sent only when the MSHR owes one
+   * - A late merge and the fill of its MSHR
+     - The fill sends the fill done (the MSHR still owes it) and installs
+       the line unmarked
+   * - A dirty victim and no free write-back entry or data slot
+     - A fill waits in the fill buffer, and an install goes back to the
+       retry queue, until an entry and a slot are free
+   * - A blocker that goes away before its retry entry is written
+     - The entry is eligible in the first cycle after it is written
+   * - Several retry entries eligible in one cycle
+     - The oldest issues first
+   * - Events of several banks in one cycle
+     - One leaves a cycle, round robin among the banks. None is dropped.
+   * - Two events of one op
+     - Fill done first, then evicted unused
+   * - Observations of several banks in one cycle
+     - Bank 0 first. Those that find the queue full are dropped and counted.
+   * - Event space below the margin in a bank
+     - The bank's prefetches wait and the prefetch port is not ready.
+       Demand ops go on.
+   * - A prefetch at the age limit
+     - It issues as a drop op ahead of new requests and gets a fill done
+   * - A flush command and traffic
+     - Requests already taken complete, queued prefetches get fill dones,
+       and new transfers wait until busy clears
+   * - A flush with a write-back waiting on an unacked entry
+     - The write-back installs before the walk, the walk writes it back,
+       and no line is valid or dirty after busy clears
+   * - A flush command while a flush is in progress
+     - Ignored
+   * - A flush command during the post-reset sweep
+     - The flush waits for the sweep
+   * - An engine reset and prefetches in flight
+     - Their fill dones are discarded, their fills install as usual, and the
+       prefetch port stays not ready until the drain ends
+   * - An engine reset and a flush
+     - Both go on. Fill dones of prefetches taken before the engine reset
+       are discarded.
+   * - A register write and its use in one cycle
+     - The old value is used
+   * - A counter clear and an event within 16 cycles
+     - Order is free: the event may or may not be counted
+   * - A read and a write of one line at the memory
+     - Never outstanding together
+
+Model-checked rules
+-------------------
+
+Message model
+~~~~~~~~~~~~~
+
+The message model of the ports, MSHRs, write-back entries, retry queue, flush
+and memory channels is not yet written.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The cycle-by-cycle model of one bank at the six stages above is not yet
+written.
