@@ -464,3 +464,156 @@ applied to the modulo-2047 index only.
      - low
      - The digits and the truncation are stated.
      - ``unit-corr`` (hash against a plain multiply)
+
+Review of the L2 companion
+--------------------------
+
+The plan of the L2 companion got the same review before its specification and
+RTL were written. The reviewers had the requirements, the plan and the
+engine's L2 contract only, and each hunted one kind of fault: ordinary
+operation, limits and errors and mode changes, and the budgets. Every fix is
+in the Aylmer-PF L2 interface specification, restated there for the six-stage
+bank pipeline. The Murphi models ``apf_l2_msg`` and ``apf_l2_pipe`` run under
+``make model``, outside CI. The L2 testbench does not exist yet, so every
+test named below is planned and none has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L2-1
+     - Reads of line X from port 0 and port 1 reach one bank in consecutive
+       cycles. MSHRs are written at F, so the second read's compare finds no
+       MSHR, both allocate, and the two fills put X in two ways.
+     - high
+     - MSHR, write-back entry and retry entry changes of the older ops in
+       D, E and F are forwarded to the line compare, so the second read
+       merges.
+     - ``apf_l2_pipe`` (a line in at most one way or entry),
+       ``l2_same_line_reads`` (planned: same-line reads on both ports in one
+       cycle and in consecutive slots, one memory read, both answered)
+   * - L2-2
+     - A write-back hit on V sets dirty at the edge at which a fill of V's
+       set reads the state regfile. The fill's compare no longer sees the
+       write-back in the pipeline, takes V's way as a clean victim and loses
+       V's data.
+     - high
+     - Forwarding covers the five older slots whose state writes the row
+       read misses, the write at the edge of the read included, and takes
+       the newest row in place of the one read.
+     - ``apf_l2_pipe`` (no dirty data lost), ``l2_wb_hit_then_fill``
+       (planned: write-back hit, then a fill to the same set one to five
+       slots later)
+   * - L2-3
+     - A read meets a prefetch MSHR whose fill has issued and retries. The
+       fill frees the MSHR before the read is written into the retry queue.
+       The wake-up has passed, nothing else is busy, and the read is never
+       answered.
+     - high
+     - A retry entry records its blocker and is eligible in every cycle in
+       which the blocker is gone, a level and not an event.
+     - ``apf_l2_pipe`` (deadlock), ``l2_read_meets_fill`` (planned: a read
+       of a line whose fill issues in each cycle around the read's compare,
+       with the bank otherwise idle)
+   * - L2-4
+     - Dirty X sits in a write-back entry, a port's write-back of X waits on
+       it in the retry queue, and a flush walks the sets, finds no X and
+       waits for acks. The write-back then installs X dirty after the walk.
+       A queued prefetch can also fill behind the walk.
+     - high
+     - The flush drops queued prefetches with their fill dones, waits for
+       the input queues, pipelines, retry queues, fill buffers and MSHRs to
+       empty before it walks, and keeps the ports stopped until busy clears.
+     - ``apf_l2_msg`` (flush), ``l2_flush_waiting_wb`` (planned: no valid
+       or dirty line after busy clears, memory image exact)
+   * - L2-5
+     - A read late-merges into a prefetch MSHR, which becomes a demand MSHR,
+       so its fill sends no fill done and the engine loses a token. A demand
+       fill with a memory error sends a fill done that the engine never
+       asked for.
+     - high
+     - Every MSHR that a prefetch allocated owes exactly one fill done,
+       kept through a late merge. A fill, with or without an error, sends it
+       exactly when owed.
+     - ``apf_l2_msg`` (one fill done per prefetch taken), the testbench's
+       fill-done assertion, ``l2_late_merge_cap1`` and
+       ``l2_demand_fill_error`` (planned)
+   * - L2-6
+     - The L2 is reset alone with 48 prefetches out. Their fill dones never
+       come and the engine stays at its cap.
+     - medium
+     - The L1 side, the memory side and the engine must be in reset
+       whenever the L2 is. An engine reset alone is handled at the prefetch
+       port by the drain.
+     - ``l2_reset_mid_traffic`` (L2 and engine reset together, then
+       prefetches flow again) and ``l2_engine_reset_drain`` (planned)
+   * - L2-7
+     - Every op reserves retry, event and response space at A and holds it
+       to its outcome. A retry queue of four entries lets four ops into a
+       six-cycle window, fewer with an entry waiting, and a response queue
+       under four entries can never issue a four-target fill.
+     - medium
+     - Each reserved queue is its waiting capacity plus the six-stage
+       window: retry 4 + 6, events 4 + 12, responses 4 + 6.
+     - ``l2_retry_throughput`` (planned: two read hits a cycle to different
+       banks with four retries waiting), ``l2_fill_targets_stalled``
+       (planned: a four-target fill with the response ports held)
+   * - L2-8
+     - With the engine attached every filled prefetch costs two events and
+       the port carries one a cycle. A covered stream near the memory bound
+       makes 1.7 events a cycle, the event FIFOs fill and the reservations
+       stall demand hits.
+     - medium
+     - The prefetch queue and the prefetch port wait while an event FIFO
+       has fewer than the margin free. Filled prefetches are limited to
+       about one every two cycles, as stated.
+     - ``l2_sys_event_rate`` (planned, with ``apf_top``: no demand stall
+       for event space, no event dropped, the rate measured)
+   * - L2-9
+     - Write-back entries that keep their data until the ack (63 cycles)
+       allow 0.25 dirty evictions a cycle over the L2 against 0.94 fills a
+       cycle, so a dirty sweep keeps about 17 misses in flight instead of
+       64.
+     - medium
+     - 16 line-only entries a bank held until the ack and 4 data slots a
+       bank freed when the memory takes the write.
+     - ``l2_dirty_sweep`` (planned: read-modify-write sweep over more than
+       2 MiB with every victim dirty, misses in flight measured)
+   * - L2-10
+     - The install's second slot had to write the tag RAM one edge after
+       the first slot's read, before the victim was chosen and registered,
+       which needs SRAM output to SRAM input in one cycle.
+     - medium
+     - The install writes in slot ``t + 3``, the first whose tag RAM edge
+       follows the victim registered at the end of C, with the registered
+       row merged, and the arbiter leaves that slot empty.
+     - ``apf_l2_pipe`` (final slot rule), ``l2_install_slot`` (planned),
+       ``make synth`` at full size (planned, no L2 RTL yet)
+   * - L2-11
+     - Bank = line[1:0] sends every stride that is a multiple of four lines
+       to one bank, whose 12 prefetch MSHRs admit about 35% of the
+       prefetches a 256-byte struct stride needs.
+     - medium
+     - The bank is the XOR fold of line bits 9:0 in pairs. Set and tag are
+       unchanged, so the mapping stays one to one.
+     - ``l2_sys_strides`` (planned, with ``apf_top`` at strides of 4, 8 and
+       16 lines: prefetches in every bank, coverage target met)
+   * - L2-12
+     - A write-back miss installs over a prefetched, unused line and
+       reports nothing, and the mark can survive on the new line.
+     - medium
+     - An install reports evicted unused for a marked victim and installs
+       the new line unmarked.
+     - ``l2_wb_miss_evicts_prefetch`` (planned)
+   * - L2-13
+     - A write-back hit on a prefetched line reports first use, although
+       the core already held the line and the prefetch was of no use.
+     - low
+     - A write-back hit leaves the mark and the source and reports nothing.
+     - ``l2_wb_hit_prefetched`` (planned: the later eviction reports
+       evicted unused)
