@@ -270,7 +270,8 @@ Configuration
 
 One struct (``l2_cfg_t`` in ``rtl/apf_l2_pkg.sv``) sizes the whole L2.
 ``L2FullCfg`` is the full size. A build that defines ``APF_SMALL`` takes
-``L2SmallCfg`` in every unit, the same define that reduces the engine.
+``L2SmallCfg`` in every unit, the same define that reduces the engine, and
+``L2DefaultCfg`` is the one that the build selects.
 
 .. list-table::
    :header-rows: 1
@@ -340,7 +341,7 @@ One struct (``l2_cfg_t`` in ``rtl/apf_l2_pkg.sv``) sizes the whole L2.
      - 8
      - 4
 
-Two sizes follow from the pipeline (see Reservations): a bank's retry queue
+Two sizes follow from the pipeline (see Reservations). A bank's retry queue
 has ``RetryWaiting + 6`` entries (10 and 7) and its response queue
 ``Targets + 6`` (10 and 8). The full size holds 4 x 512 x 16 = 32,768 lines
 of 64 bytes, which is 2 MiB.
@@ -477,8 +478,11 @@ interface specification:
 * After an engine reset it holds ``prefetch_ready_o`` low until every
   prefetch taken before the reset has finished and its fill done has been
   discarded (see Resets).
-
-The engine's flush command needs no action from the L2.
+* It issues no flush command to the engine, because it has no port for one.
+  Software writes the engine's flush only while the L2 holds none of the
+  engine's prefetches. ``STATUS`` bit 3 shows whether it holds one, so
+  software clears prefetch enable, waits for the bit to clear, flushes the
+  engine and sets prefetch enable again.
 
 Bank pipeline
 -------------
@@ -553,8 +557,8 @@ the retry queue. It takes two slots. Its own slot ``t`` reads the set's tag
 and state rows, chooses the victim in C and registers it at the edge that
 ends C (``t + 2``), and reads a dirty victim's data at the edge that ends D
 (``t + 3``). The second slot is slot ``t + 3``, which the arbiter leaves
-empty: it is the first slot whose tag RAM edge (``t + 3``) comes after the
-registered victim choice. At that edge the install writes the tag row, which
+empty, because it is the first slot whose tag RAM edge (``t + 3``) comes after
+the registered victim choice. At that edge the install writes the tag row, which
 is its registered row with the new line's tag and source merged into the
 victim way, because the tag macros have no write mask. At the data RAM edge
 of the empty slot (``t + 6``) it writes the line's data. Its state row is
@@ -570,9 +574,9 @@ Visibility
 ~~~~~~~~~~
 
 Every op sees the effect of every older op of its bank on its set and its
-line, as if the older op had finished, with one exception: a free of an MSHR,
-a write-back entry, a data slot or a retry entry is seen only from the cycle
-after the edge that makes it, and is never forwarded. An op that meets the
+line, as if the older op had finished. The one exception is a free of an
+MSHR, a write-back entry, a data slot or a retry entry, which is seen only
+from the cycle after the edge that makes it and is never forwarded. An op that meets the
 line of a fill or an install in the pipeline therefore finds the filling
 MSHR or the install's retry entry and retries, and it issues again only after
 the install's data is in the data RAM.
@@ -773,8 +777,9 @@ Install (a write-back miss issued again from the retry queue) of ``X``:
        no free data slot
      - Retry, blocker no free write-back entry
    * - A miss
-     - Evict the victim (below). Write tag, data and state: valid, dirty, not
-       marked, way touched. Send the write ack.
+     - Evict the victim (below). Write the tag, the data and the state
+       (valid, dirty, not marked, way touched). Send the write ack. No
+       memory read is sent.
 
 Prefetch of line ``X`` with ``fill`` = 0 (L2):
 
@@ -820,23 +825,23 @@ Fill of MSHR ``m`` (read data for line ``X``):
      - Wait in the fill buffer, eligible again once a write-back entry and a
        data slot are free. ``m`` stays filling.
    * - Without error
-     - Evict the victim (below). Write tag, source, data and state: valid,
-       clean, marked when ``m`` is a prefetch MSHR, way touched. Answer every
-       read target with the line. Fill done with the evicted line as victim
-       (without victim when the way was invalid) if ``m`` owes one. Free
-       ``m``.
+     - Evict the victim (below). Write the tag, the source, the data and
+       the state (valid, clean, marked when ``m`` is a prefetch MSHR, way
+       touched). Answer every read target with the line. Fill done with the
+       evicted line as victim (without victim when the way was invalid) if
+       ``m`` owes one. Free ``m``.
 
-Drop (a prefetch aged out, or queued when a flush starts): fill done without
-victim. The drop does no lookup.
+A drop (a prefetch aged out, or queued when a flush starts) does no lookup
+and sends a fill done without victim.
 
-Walk step of one way (flush): if the way is valid, evict it (below), and
-clear its valid, dirty and prefetched bits.
+A walk step of one way (flush) evicts the way when it is valid, as below, and
+clears its valid, dirty and prefetched bits.
 
-Evicting a victim: a dirty victim takes a write-back entry and a data slot,
-its data is read at D and the bank sends a memory write of it. A victim
-marked as prefetched reports evicted unused with its recorded source. The
-victim of an install is the lowest invalid way of the set, and when every way
-is valid, the way that the replacement bits give.
+A dirty victim takes a write-back entry and a data slot, its data is read at
+D, and the bank sends a memory write of it. A victim marked as prefetched
+reports evicted unused with its recorded source. The victim of an install is
+the lowest invalid way of the set, and when every way is valid, the way that
+the replacement bits give.
 
 Replacement is a tree pseudo-LRU of ``Ways - 1`` bits per set, ``b[1..15]``
 at full size in heap order (node ``n`` has children ``2n`` and ``2n + 1``).
@@ -847,7 +852,7 @@ when ``n`` is the left child and to 0 when it is the right. A read hit, a
 write-back hit and an install touch their way. A merge and a dropped
 prefetch touch nothing.
 
-The events of one op are written in this order: fill done, then evicted
+When one op reports two events, the fill done is written before the evicted
 unused.
 
 Retry queue
@@ -896,11 +901,12 @@ written with the new blocker. Entries of a bank that become eligible
 together issue oldest first, and those that meet their blocker again go back
 to waiting.
 
-Every blocker goes away without a new request: an MSHR frees when its read
-data arrives, a write-back entry when its write ack arrives, and an install
-when it finishes. The memory returns both without waiting for the L2, and the
-L1 takes responses without waiting, so no set of waiting entries can block
-each other for ever.
+Every blocker goes away without a new request. An MSHR frees when its fill
+finishes, which needs its read data and at most a write-back entry. A
+write-back entry frees when its write ack arrives, and an install ends when
+it finishes or goes back to waiting. The memory returns read data and acks
+without waiting for the L2, and the L1 takes responses without waiting, so
+waiting entries cannot block each other for ever.
 
 MSHRs
 -----
@@ -951,10 +957,10 @@ Keeping the line without its data lets 16 writes a bank wait for slow acks
 while four data slots turn over at the rate of the write channel. The order of
 the writes of different entries and banks is free, one a cycle over the L2.
 
-A dirty victim that finds no free entry or no free data slot (counting the
-entries and slots that the ops in E and F take) waits: a fill stays in the fill
-buffer and an install goes back to the retry queue. Both become eligible when
-an entry and a slot are free.
+A dirty victim that finds no free entry or no free data slot, counting the
+entries and slots that the ops in E and F take, makes its op wait. A fill
+stays in the fill buffer and an install goes back to the retry queue, and both
+become eligible when an entry and a slot are free.
 
 Memory channels
 ---------------
@@ -965,9 +971,11 @@ carries the write-back entries' writes.
 
 ``mem_read_data_ready_o`` is high while the fill buffer of every bank has a
 free entry. Read data goes to the bank named by its ID and waits in the fill
-buffer (``FillEntries`` a bank) for its fill to issue. A fill leaves the
-buffer at the end of its F. A fill that waits for a write-back entry keeps its
-place, and another entry of the buffer may go ahead of it.
+buffer (``FillEntries`` a bank) for its fill to issue. An entry is eligible
+while it is not in the pipeline and does not wait for a write-back entry and
+a data slot that are not free. A fill leaves the buffer at the end of its F.
+A fill that waits keeps its place, and another entry of the buffer may go
+ahead of it.
 
 Write acks are always taken. An ack frees the write-back entry named by its
 ID at the edge that ends the cycle of the ack, and the line compare sees the
@@ -1004,7 +1012,8 @@ ticks reaches age ``N`` at the ``N``-th tick after its write. A head whose
 age has reached the limit (register ``PFAGE``, 16 ticks at reset) issues as
 a drop op ahead of the request ports, so a limit of ``N`` acts after between
 ``16(N - 1) + 1`` and ``16N`` cycles in the queue, plus the wait for a slot.
-A drop ends with a fill done without victim.
+A drop ends with a fill done without victim. After an engine reset every
+queue is emptied and the port waits for the drain (see Resets).
 
 Event backpressure. The feedback port carries one event a cycle, and every
 filled L2 prefetch costs two events, its fill done and later its first use or
@@ -1108,7 +1117,7 @@ APB slave serves transfers from cycle 0.
 Resets
 ------
 
-Reset of the L2. While ``rst_ni`` is low no port takes a transfer: every ready
+Reset of the L2. While ``rst_ni`` is low no port takes a transfer. Every ready
 output and every valid output is low, ``PREADY`` is low, and the training
 lanes and ``feedback_o`` carry no valid entry. Every control state, queue,
 MSHR, write-back entry, retry entry, fill buffer entry, register and counter
@@ -1198,7 +1207,9 @@ new value from cycle ``t + 1``.
    * - 0x018
      - ``STATUS``
      - RO
-     - 0 flush busy; 1 sweep busy; 2 prefetch drain after an engine reset
+     - 0 flush busy; 1 sweep busy; 2 prefetch drain after an engine reset;
+       3 prefetch held, set while a prefetch taken at the port has not had
+       its fill done sent or discarded
 
 Clearing prefetch enable only lowers ``prefetch_ready_o``. Prefetches already
 queued issue as usual.
@@ -1320,7 +1331,7 @@ the cases that a test or a model must cover, with what the ports show.
      - The first hits or allocates an MSHR, and the next merges into it.
        One memory read, every read answered.
    * - A read whose Compare comes in or before the cycle in which its line's
-       fill issues
+       fill issues, with a free target
      - The read merges and the fill answers it
    * - A read whose Compare comes after its line's fill issued, up to the
        end of the fill's F
