@@ -540,6 +540,9 @@ issues the op of the first one that has an op ready:
    reserved and no flush is in progress.
 #. The flush walk, during that phase of a flush, when nothing else runs.
 
+The fill buffer and the retry queue pass over an install of a set whose
+install is in R or C (see Slots).
+
 The chosen op issues only when every reservation it needs can be made (see
 Reservations). Otherwise nothing issues in that slot, and no source lower in
 the list may take the slot. This keeps a fill that needs four response
@@ -569,6 +572,12 @@ The arbiter leaves slot ``t + 3`` empty for every install that issued in slot
 uses the tag RAM once, at the edge that ends its A, and the data RAM once, at
 the edge that ends its D, and no two ops meet on a port. At most three
 installs issue in any six consecutive slots.
+
+An install is not eligible in a cycle in which an install of the same set is
+in R or C, so two installs of one set issue at least four slots apart. A
+later install can then read its victim's data only after every earlier
+install of the set has written its own, also when the replacement bits point
+back at a way that was just installed, which happens with two ways.
 
 Visibility
 ~~~~~~~~~~
@@ -1359,9 +1368,9 @@ the cases that a test or a model must cover, with what the ports show.
        returns the old line, and the install waits for its fill. A read
        that meets the install in the pipeline retries and returns the new
        line.
-   * - Two installs in one set in consecutive slots
-     - The second sees the first's way as valid and most recently used and
-       takes another victim
+   * - Two installs of one set
+     - At least four slots apart. The second sees the first's way as valid
+       and, with more than two ways, takes another victim.
    * - An install and the slot three after it
      - The slot is empty. At most three installs issue in six slots.
    * - A prefetch and a demand read of one line
