@@ -386,9 +386,14 @@ Address mapping
 Line ``L`` goes to a bank, a set of that bank and a tag. With ``b`` bank
 bits and ``s`` set bits (2 and 9 at full size, 1 and 4 reduced)::
 
-    bank = XOR of the b-bit fields of L[9:0]      # full size: L[1:0] ^ L[3:2] ^ L[5:4] ^ L[7:6] ^ L[9:8]
-    set  = L[b+s-1:b]                             # full size: L[10:2]
-    tag  = L[45:b+s]                              # full size: L[45:11], 35 bits
+    bank = XOR of the b-bit fields of L[9:0]
+    set  = L[b+s-1:b]
+    tag  = L[45:b+s]
+
+    # full size
+    bank = L[1:0] ^ L[3:2] ^ L[5:4] ^ L[7:6] ^ L[9:8]
+    set  = L[10:2]
+    tag  = L[45:11]                               # 35 bits
 
 The reduced build's bank is the parity of ``L[9:0]``, its set ``L[4:1]`` and
 its tag ``L[45:5]`` (41 bits). The set and tag give back every bit of ``L``
@@ -396,7 +401,8 @@ but the low ``b``, and those follow from the bank, so the mapping is one to
 one and the victim's line is rebuilt from its tag, set and bank. Strides of a
 power of two lines up to 256 spread over every bank (a stride of 4, 8 or 16
 lines puts one line in four in each bank), and so does a run of consecutive
-lines. Strides of 512 lines and more keep one bank.
+lines. A stride of 512 lines uses two banks at full size, and a stride of a
+multiple of 1,024 lines keeps one bank.
 
 Requests and responses
 ----------------------
@@ -560,10 +566,10 @@ the retry queue. It takes two slots. Its own slot ``t`` reads the set's tag
 and state rows, chooses the victim in C and registers it at the edge that
 ends C (``t + 2``), and reads a dirty victim's data at the edge that ends D
 (``t + 3``). The second slot is slot ``t + 3``, which the arbiter leaves
-empty, because it is the first slot whose tag RAM edge (``t + 3``) comes after
-the registered victim choice. At that edge the install writes the tag row, which
-is its registered row with the new line's tag and source merged into the
-victim way, because the tag macros have no write mask. At the data RAM edge
+empty, because it is the first slot whose tag RAM edge (``t + 3``) comes
+after the registered victim choice. At that edge the install writes the tag
+row, which is its registered row with the new line's tag and source merged
+into the victim way, because the tag macros have no write mask. At the data RAM edge
 of the empty slot (``t + 6``) it writes the line's data. Its state row is
 written at the end of its own F (``t + 5``) like every other op's.
 
@@ -585,10 +591,10 @@ Visibility
 Every op sees the effect of every older op of its bank on its set and its
 line, as if the older op had finished. The one exception is a free of an
 MSHR, a write-back entry, a data slot or a retry entry, which is seen only
-from the cycle after the edge that makes it and is never forwarded. An op that meets the
-line of a fill or an install in the pipeline therefore finds the filling
-MSHR or the install's retry entry and retries, and it issues again only after
-the install's data is in the data RAM.
+from the cycle after the edge that makes it and is never forwarded. An op
+that meets the line of a fill or an install in the pipeline therefore finds
+the filling MSHR or the install's retry entry and retries, and it issues
+again only after the install's data is in the data RAM.
 
 The forwarding that gives this rule, for an op in slot ``t``:
 
