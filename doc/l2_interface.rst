@@ -569,9 +569,9 @@ ends C (``t + 2``), and reads a dirty victim's data at the edge that ends D
 empty, because it is the first slot whose tag RAM edge (``t + 3``) comes
 after the registered victim choice. At that edge the install writes the tag
 row, which is its registered row with the new line's tag and source merged
-into the victim way, because the tag macros have no write mask. At the data RAM edge
-of the empty slot (``t + 6``) it writes the line's data. Its state row is
-written at the end of its own F (``t + 5``) like every other op's.
+into the victim way, because the tag macros have no write mask. At the data
+RAM edge of the empty slot (``t + 6``) it writes the line's data. Its state
+row is written at the end of its own F (``t + 5``) like every other op's.
 
 The arbiter leaves slot ``t + 3`` empty for every install that issued in slot
 ``t``, also for one that turns out to wait or to hit. Each slot therefore
