@@ -19,8 +19,36 @@ lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/apf.f --top-module apf_top -DAPF_SMALL
 	slang -q -Werror -f rtl/apf.f --top apf_top
 	slang -q -Werror -f rtl/apf.f --top apf_top -DAPF_SMALL
+	$(foreach unit,$(L2_UNITS),$(call L2_LINT,apf_l2_$(unit)))
 
 MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeram_256x128.lib)
+
+define newline
+
+
+endef
+
+# L2 UNITS
+# Until the L2 has its top, each unit is checked as its own top. The L2 units use few of the
+# shared packages' parameters, so UNUSEDPARAM is off in their lint.
+L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter
+L2_ARRAYS := tag_ram state_rf data_ram
+L2_MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_256x256.lib \
+  fakeram_256x64.lib fakeram7_256x32.lib fakeregfile_128x64.lib)
+
+define L2_LINT
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1) -DAPF_SMALL
+	slang -q -Werror -f rtl/apf_l2.f --top $(1)
+	slang -q -Werror -f rtl/apf_l2.f --top $(1) -DAPF_SMALL
+
+endef
+
+# $(1) is the unit and $(2) the build. Only the arrays of the full build have macros.
+L2_ELAB = yosys -q -l $(BUILD)/elab_l2_$(1)_$(2).log -p "read_liberty -lib $(L2_MACRO_LIBS); \
+  read_slang -D APF_ASAP7 $(if $(filter small,$(2)),-D APF_SMALL) -f rtl/apf_l2.f --top apf_l2_$(1); \
+  script syn/elab.ys l2_checks; \
+  script syn/elab.ys l2_$(if $(filter full,$(2)),$(if $(filter $(1),$(L2_ARRAYS)),$(1),logic),logic)_macros"
 
 ELAB = yosys -q -l $(BUILD)/elab_$(1).log -p "read_liberty -lib $(MACRO_LIBS); \
   script syn/elab.ys $(1); script syn/elab.ys checks; script syn/elab.ys $(1)_macros"
@@ -29,6 +57,7 @@ elab:
 	@mkdir -p $(BUILD)
 	$(call ELAB,full)
 	$(call ELAB,small)
+	$(foreach unit,$(L2_UNITS),$(call L2_ELAB,$(unit),full)$(newline)$(call L2_ELAB,$(unit),small)$(newline))
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
@@ -46,7 +75,7 @@ model-test:
 	  -o $(BUILD)/model/test_model_small
 	$(BUILD)/model/test_model_small
 
-unit: $(UNIT_TESTS:%=unit-%)
+unit: $(UNIT_TESTS:%=unit-%) $(L2_UNIT_TESTS:%=l2-unit-%)
 
 .PRECIOUS: $(BUILD)/unit/%/sim
 unit-%: $(BUILD)/unit/%/sim
@@ -58,6 +87,28 @@ $(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  -f rtl/apf.f $< --top-module apf_$*_tb \
 	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
+
+# The array testbench runs on the behavioral arrays and again on the ASAP7 macro models.
+L2_UNIT_TESTS := ram ram-asap7 queues
+L2_RTL := $(wildcard rtl/apf.f rtl/apf_l2.f rtl/*.sv rtl/asap7/*.sv)
+
+.PRECIOUS: $(BUILD)/l2_unit/%/sim
+l2-unit-%: $(BUILD)/l2_unit/%/sim
+	$< +verilator+rand+reset+2 +verilator+seed+1
+
+$(BUILD)/l2_unit/%/sim: dv/l2/unit/apf_l2_%_tb.sv $(L2_RTL) Makefile
+	@mkdir -p $(BUILD)/l2_unit
+	rm -rf $(BUILD)/l2_unit/$*
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  -f rtl/apf_l2.f $< --top-module apf_l2_$*_tb \
+	  -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
+
+$(BUILD)/l2_unit/ram-asap7/sim: dv/l2/unit/apf_l2_ram_tb.sv $(L2_RTL) Makefile
+	@mkdir -p $(BUILD)/l2_unit
+	rm -rf $(BUILD)/l2_unit/ram-asap7
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -DAPF_ASAP7 \
+	  -f rtl/apf_l2.f $(wildcard rtl/asap7/*.sv) $< --top-module apf_l2_ram_tb \
+	  -Mdir $(BUILD)/l2_unit/ram-asap7 -o sim > $(BUILD)/l2_unit/ram-asap7.build.log
 
 include dv/sim.mk
 

@@ -158,7 +158,8 @@ module apf_l2_ram_1p #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge clk_i) req_i |-> addr_i < AddrW'(Depth - 1) || addr_i == AddrW'(Depth - 1));
+  assert property (@(posedge clk_i)
+                   req_i |-> addr_i < AddrW'(Depth - 1) || addr_i == AddrW'(Depth - 1));
 
   a_control_known :
   assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));

@@ -110,10 +110,13 @@ module apf_l2_regfile #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_read_range :
-  assert property (@(posedge clk_i) read_i |-> read_addr_i < AddrW'(Depth - 1) || read_addr_i == AddrW'(Depth - 1));
+  assert property (@(posedge clk_i)
+                   read_i |-> read_addr_i < AddrW'(Depth - 1) || read_addr_i == AddrW'(Depth - 1));
 
   a_write_range :
-  assert property (@(posedge clk_i) write_i |-> write_addr_i < AddrW'(Depth - 1) || write_addr_i == AddrW'(Depth - 1));
+  assert property (@(posedge clk_i)
+                   write_i |-> write_addr_i < AddrW'(Depth - 1) ||
+                   write_addr_i == AddrW'(Depth - 1));
 
   a_read_known :
   assert property (@(posedge clk_i) read_i |-> !$isunknown(read_addr_i));

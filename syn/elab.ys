@@ -25,3 +25,36 @@ small_macros:
 # Every table of the reduced build is in flops.
 select -assert-none t:fakeram*
 stat
+
+# The L2 units are read by the Makefile, each as its own top.
+l2_checks:
+hierarchy -check
+proc
+flatten
+opt_clean
+memory_collect
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+select -assert-none t:$mem t:$mem_v2
+
+l2_tag_ram_macros:
+select -assert-count 4 t:fakeram7_256x256
+select -assert-count 2 t:fakeram_256x64
+select -assert-count 2 t:fakeram7_256x32
+select -assert-count 8 t:fake*
+stat
+
+l2_data_ram_macros:
+select -assert-count 64 t:fakeram7_256x256
+select -assert-count 64 t:fake*
+stat
+
+l2_state_rf_macros:
+select -assert-count 4 t:fakeregfile_128x64
+select -assert-count 4 t:fake*
+stat
+
+# Units without arrays, and every unit of the reduced build, which has its arrays in flops
+l2_logic_macros:
+select -assert-none t:fake*
+stat
