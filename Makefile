@@ -89,7 +89,7 @@ $(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
 
 # The array testbench runs on the behavioral arrays and again on the ASAP7 macro models.
-L2_UNIT_TESTS := ram ram-asap7 queues
+L2_UNIT_TESTS := ram ram-asap7 queues mem_arbiter
 L2_RTL := $(wildcard rtl/apf.f rtl/apf_l2.f rtl/*.sv rtl/asap7/*.sv)
 
 .PRECIOUS: $(BUILD)/l2_unit/%/sim
