@@ -31,7 +31,7 @@ endef
 # L2 UNITS
 # Until the L2 has its top, each unit is checked as its own top. The L2 units use few of the
 # shared packages' parameters, so UNUSEDPARAM is off in their lint.
-L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter
+L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter regs
 L2_ARRAYS := tag_ram state_rf data_ram
 L2_MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_256x256.lib \
   fakeram_256x64.lib fakeram7_256x32.lib fakeregfile_128x64.lib)
@@ -88,20 +88,21 @@ $(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 	  -f rtl/apf.f $< --top-module apf_$*_tb \
 	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
 
-# The array testbench runs on the behavioral arrays and again on the ASAP7 macro models.
-L2_UNIT_TESTS := ram ram-asap7 queues mem_arbiter
+# The array testbench runs on the behavioral arrays and again on the ASAP7 macro models. A
+# testbench's C files (dv/l2/unit/apf_l2_<name>_*.c) are built with it.
+L2_UNIT_TESTS := ram ram-asap7 queues mem_arbiter regs
 L2_RTL := $(wildcard rtl/apf.f rtl/apf_l2.f rtl/*.sv rtl/asap7/*.sv)
 
 .PRECIOUS: $(BUILD)/l2_unit/%/sim
 l2-unit-%: $(BUILD)/l2_unit/%/sim
 	$< +verilator+rand+reset+2 +verilator+seed+1
 
-$(BUILD)/l2_unit/%/sim: dv/l2/unit/apf_l2_%_tb.sv $(L2_RTL) Makefile
+$(BUILD)/l2_unit/%/sim: dv/l2/unit/apf_l2_%_tb.sv $(L2_RTL) $(wildcard dv/l2/unit/*.c sw/*.h) Makefile
 	@mkdir -p $(BUILD)/l2_unit
 	rm -rf $(BUILD)/l2_unit/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	  -f rtl/apf_l2.f $< --top-module apf_l2_$*_tb \
-	  -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
+	  -CFLAGS -I$(CURDIR)/sw -f rtl/apf_l2.f $< $(wildcard dv/l2/unit/apf_l2_$*_*.c) \
+	  --top-module apf_l2_$*_tb -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
 
 $(BUILD)/l2_unit/ram-asap7/sim: dv/l2/unit/apf_l2_ram_tb.sv $(L2_RTL) Makefile
 	@mkdir -p $(BUILD)/l2_unit

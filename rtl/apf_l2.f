@@ -10,3 +10,5 @@ rtl/apf_l2_rr_arbiter.sv
 rtl/apf_l2_obs_queue.sv
 rtl/apf_l2_event_merge.sv
 rtl/apf_l2_mem_arbiter.sv
+rtl/apf_l2_counters.sv
+rtl/apf_l2_regs.sv
