@@ -34,7 +34,7 @@ endef
 L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter regs
 L2_ARRAYS := tag_ram state_rf data_ram
 L2_MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_256x256.lib \
-  fakeram_256x64.lib fakeram7_256x32.lib fakeregfile_128x64.lib)
+  fakeram_256x64.lib fakeram7_256x32.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
 
 define L2_LINT
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1)
@@ -44,11 +44,11 @@ define L2_LINT
 
 endef
 
-# $(1) is the unit and $(2) the build. Only the arrays of the full build have macros.
+# $(1) is the unit and $(2) the build. Only the arrays have macros.
 L2_ELAB = yosys -q -l $(BUILD)/elab_l2_$(1)_$(2).log -p "read_liberty -lib $(L2_MACRO_LIBS); \
   read_slang -D APF_ASAP7 $(if $(filter small,$(2)),-D APF_SMALL) -f rtl/apf_l2.f --top apf_l2_$(1); \
   script syn/elab.ys l2_checks; \
-  script syn/elab.ys l2_$(if $(filter full,$(2)),$(if $(filter $(1),$(L2_ARRAYS)),$(1),logic),logic)_macros"
+  script syn/elab.ys l2_$(if $(filter $(1),$(L2_ARRAYS)),$(1)_$(2),logic)_macros"
 
 ELAB = yosys -q -l $(BUILD)/elab_$(1).log -p "read_liberty -lib $(MACRO_LIBS); \
   script syn/elab.ys $(1); script syn/elab.ys checks; script syn/elab.ys $(1)_macros"

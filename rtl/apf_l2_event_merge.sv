@@ -14,10 +14,14 @@ module apf_l2_event_merge
     /* verilator lint_on SYNCASYNCNET */
 
     // BANKS
-    input  logic   [NumBanks-1:0][NumPush-1:0] event_valid_i,
-    input  event_t [NumBanks-1:0][NumPush-1:0] event_i,
-    output logic   [NumBanks-1:0][ CountW-1:0] free_o,         // free entries
-    output logic                               space_low_o,    // a bank has fewer than Margin free
+    // An op's events go in index order, so a fill done at index 0 leaves ahead of an evicted
+    // unused at index 1.
+    input logic [NumBanks-1:0][NumPush-1:0] event_valid_i,
+    input event_t [NumBanks-1:0][NumPush-1:0] event_i,
+    input logic [NumBanks-1:0][CountW-1:0] reserved_i,  // held by ops in the pipeline
+    output logic [NumBanks-1:0][CountW-1:0] open_o,  // neither full nor reserved
+    output logic [NumBanks-1:0] prefetch_room_o,  // at least EventMargin open
+    output logic prefetch_room_all_o,
 
     // FEEDBACK PORT
     output event_t feedback_o
@@ -55,7 +59,8 @@ module apf_l2_event_merge
         .count_o   (count[b])
     );
 
-    assign free_o[b] = CountW'(Depth) - count[b];
+    assign open_o[b] = CountW'(Depth) - count[b] - reserved_i[b];
+    assign prefetch_room_o[b] = open_o[b] >= CountW'(Margin);
   end
 
   // ROUND ROBIN
@@ -83,19 +88,26 @@ module apf_l2_event_merge
     feedback_o.valid = feedback_valid;
   end
 
-  // SPACE
-  always_comb begin
-    space_low_o = 1'b0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (free_o[b] < CountW'(Margin)) space_low_o = 1'b1;
-    end
-  end
+  // PREFETCH BACKPRESSURE
+  assign prefetch_room_all_o = &prefetch_room_o;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The banks reserve their event space, so an event never finds its FIFO full
   a_never_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accepted == event_valid_i);
+
+  // Entries held and reserved never exceed the FIFO
+  for (genvar b = 0; b < NumBanks; b++) begin : g_reserved
+    a_reserved_fits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     {1'b0, count[b]} + {1'b0, reserved_i[b]} <= (CountW + 1)'(Depth));
+
+    a_push_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        event_valid_i[b]
+    ) <= int'(reserved_i[b]));
+  end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_pushed
     for (genvar k = 0; k < NumPush; k++) begin : g_event

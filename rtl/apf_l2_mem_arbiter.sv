@@ -25,9 +25,11 @@ module apf_l2_mem_arbiter
     output logic       [NumBanks-1:0] bank_write_ready_o,
 
     // BANK READ DATA
+    // Valid marks a transfer, which needs a free fill buffer entry in every bank, because the
+    // channel's ready must not depend on the ID.
     output logic       [NumBanks-1:0] bank_data_valid_o,
     output read_data_t                bank_data_o,        // to every bank, valid by ID
-    input  logic       [NumBanks-1:0] bank_data_ready_i,
+    input  logic       [NumBanks-1:0] bank_data_ready_i,  // a fill buffer entry is free
 
     // BANK WRITE ACKS
     output logic       [NumBanks-1:0] bank_ack_valid_o,
@@ -88,18 +90,19 @@ module apf_l2_mem_arbiter
   logic [BankW-1:0] ack_bank;
 
   assign data_bank = mem_data_i.id[EntryW+:BankW];
-  assign ack_bank  = mem_ack_i.id[EntryW+:BankW];
+  assign ack_bank = mem_ack_i.id[EntryW+:BankW];
+
+  assign mem_data_ready_o = &bank_data_ready_i;
 
   always_comb begin
     bank_data_valid_o = '0;
     bank_ack_valid_o = '0;
-    bank_data_valid_o[data_bank] = mem_data_valid_i;
+    bank_data_valid_o[data_bank] = mem_data_valid_i && mem_data_ready_o;
     bank_ack_valid_o[ack_bank] = mem_ack_valid_i;
   end
 
   assign bank_data_o = mem_data_i;
-  assign bank_ack_o = mem_ack_i;
-  assign mem_data_ready_o = bank_data_ready_i[data_bank];
+  assign bank_ack_o  = mem_ack_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -131,10 +134,12 @@ module apf_l2_mem_arbiter
       mem_ack_i.id
   ));
 
+  // A hint carries ID zero, whatever its bank
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_read_id_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     bank_read_valid_i[b] |-> bank_read_i[b].id[EntryW+:BankW] == BankW'(b));
+                     bank_read_valid_i[b] |-> (bank_read_i[b].kind == MemLlcHint) ?
+                     bank_read_i[b].id == '0 : bank_read_i[b].id[EntryW+:BankW] == BankW'(b));
 
     a_write_id_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,13 +14,12 @@ module apf_l2_ram_1p #(
 
 `ifdef APF_ASAP7
   // ASAP7 MACROS
+  localparam int unsigned FlopBits = 4096;  // the flow's limit for an inferred memory
   localparam int unsigned TileDepth = 256;
   localparam int unsigned NarrowestTile = 32;
-`ifdef APF_SMALL
-  localparam bit UseFlops = 1'b1;  // every reduced table is in flops
-`else
-  localparam bit UseFlops = Depth < TileDepth;
-`endif
+  localparam int unsigned ShortTileDepth = 64;
+  localparam int unsigned ShortTileWidth = 256;
+  localparam bit UseFlops = Depth * Width <= FlopBits || Depth < ShortTileDepth;
 
   // Columns are cut greedily from 256, 128, 64 and 32 bits, so a 592-bit tag row takes
   // 256 + 256 + 64 + 32 and wastes 16 bits rather than the 48 of five 128-bit tiles.
@@ -131,6 +130,42 @@ module apf_l2_ram_1p #(
     end
 
     // The macros hold their data, so the bank of the last read picks the output
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_bank_q <= bank;
+      end
+    end
+
+    assign rdata_o = read_word[read_bank_q][Width-1:0];
+  end else if (Depth % ShortTileDepth == 0) begin : g_short_tiles
+    // Only fakeram7_64x256 comes 64 words deep, so a short row is cut into 256-bit columns
+    localparam int unsigned Banks = Depth / ShortTileDepth;
+    localparam int unsigned Columns = (Width + ShortTileWidth - 1) / ShortTileWidth;
+    localparam int unsigned TiledW = Columns * ShortTileWidth;
+    localparam int unsigned RowW = $clog2(ShortTileDepth);
+    localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
+
+    logic [TiledW-1:0] write_word;
+    logic [Banks-1:0][TiledW-1:0] read_word;
+    logic [BankW-1:0] bank;
+    logic [BankW-1:0] read_bank_q;
+
+    assign write_word = TiledW'(wdata_i);
+    assign bank = (Banks > 1) ? BankW'(addr_i >> RowW) : '0;
+
+    for (genvar k = 0; k < Banks; k++) begin : g_bank
+      for (genvar j = 0; j < Columns; j++) begin : g_column
+        fakeram7_64x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i && bank == BankW'(k)),
+            .we_in  (we_i),
+            .addr_in(addr_i[RowW-1:0]),
+            .wd_in  (write_word[j*ShortTileWidth+:ShortTileWidth]),
+            .rd_out (read_word[k][j*ShortTileWidth+:ShortTileWidth])
+        );
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
         read_bank_q <= bank;

@@ -20,13 +20,10 @@ module apf_l2_regfile #(
 
 `ifdef APF_ASAP7
   // ASAP7 MACROS
+  localparam int unsigned FlopBits = 4096;  // the flow's limit for an inferred memory
   localparam int unsigned TileDepth = 128;
   localparam int unsigned TileWidth = 64;
-`ifdef APF_SMALL
-  localparam bit UseFlops = 1'b1;  // every reduced table is in flops
-`else
-  localparam bit UseFlops = Depth < TileDepth;
-`endif
+  localparam bit UseFlops = Depth * Width <= FlopBits || Depth < TileDepth;
 
   if (UseFlops) begin : g_flops
     // Written as registers, which keeps them out of the flow's memory inference

@@ -37,24 +37,38 @@ check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 select -assert-none t:$mem t:$mem_v2
 
-l2_tag_ram_macros:
+l2_tag_ram_full_macros:
 select -assert-count 4 t:fakeram7_256x256
 select -assert-count 2 t:fakeram_256x64
 select -assert-count 2 t:fakeram7_256x32
 select -assert-count 8 t:fake*
 stat
 
-l2_data_ram_macros:
+l2_data_ram_full_macros:
 select -assert-count 64 t:fakeram7_256x256
 select -assert-count 64 t:fake*
 stat
 
-l2_state_rf_macros:
+l2_state_rf_full_macros:
 select -assert-count 4 t:fakeregfile_128x64
 select -assert-count 4 t:fake*
 stat
 
-# Units without arrays, and every unit of the reduced build, which has its arrays in flops
+# The reduced build has its tag and state arrays in flops and its data array in macros
+l2_tag_ram_small_macros:
+select -assert-none t:fake*
+stat
+
+l2_state_rf_small_macros:
+select -assert-none t:fake*
+stat
+
+l2_data_ram_small_macros:
+select -assert-count 2 t:fakeram7_64x256
+select -assert-count 2 t:fake*
+stat
+
+# Units without arrays
 l2_logic_macros:
 select -assert-none t:fake*
 stat

@@ -114,8 +114,8 @@ module apf_l2_mem_arbiter_tb;
   function automatic mem_read_req_t make_read(input int bank);
     mem_read_req_t request;
     request.line = LineW'(serial) << 8 | LineW'(bank);
-    request.id   = make_id(bank);
     request.kind = mem_kind_e'($urandom_range(2));
+    request.id   = (request.kind == MemLlcHint) ? '0 : make_id(bank);
     serial++;
     return request;
   endfunction
@@ -169,16 +169,14 @@ module apf_l2_mem_arbiter_tb;
     data_bank = int'(mem_data.id >> EntryW) % NumBanks;
     ack_bank  = int'(mem_ack.id >> EntryW) % NumBanks;
     for (int b = 0; b < NumBanks; b++) begin
-      check(bank_data_valid[b] == (mem_data_valid && b == data_bank), $sformatf(
+      check(bank_data_valid[b] == (mem_data_valid && mem_data_ready && b == data_bank), $sformatf(
             "read data valid at bank %0d", b));
       check(bank_ack_valid[b] == (mem_ack_valid && b == ack_bank), $sformatf(
             "write ack valid at bank %0d", b));
     end
     check(bank_data == mem_data, "read data passed whole");
     check(bank_ack == mem_ack, "write ack passed whole");
-    if (mem_data_valid) begin
-      check(mem_data_ready == bank_data_ready[data_bank], "read data ready from its bank");
-    end
+    check(mem_data_ready == &bank_data_ready, "read data ready while every bank has room");
 
     // memory handshakes take what the banks handed over, in order
     check(mem_read_valid == (read_taken.size() > 0), "read register holds what was taken");

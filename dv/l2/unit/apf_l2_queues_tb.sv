@@ -23,8 +23,10 @@ module apf_l2_queues_tb;
 
   logic [NumBanks-1:0][EventPush-1:0] event_valid;
   feedback_t [NumBanks-1:0][EventPush-1:0] events;
-  logic [NumBanks-1:0][CountW-1:0] event_free;
-  logic space_low;
+  logic [NumBanks-1:0][CountW-1:0] event_reserved;
+  logic [NumBanks-1:0][CountW-1:0] event_open;
+  logic [NumBanks-1:0] prefetch_room;
+  logic prefetch_room_all;
   feedback_t feedback;
 
   apf_l2_obs_queue #(
@@ -43,13 +45,15 @@ module apf_l2_queues_tb;
       .Cfg    (Cfg),
       .event_t(feedback_t)
   ) u_events (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .event_valid_i(event_valid),
-      .event_i      (events),
-      .free_o       (event_free),
-      .space_low_o  (space_low),
-      .feedback_o   (feedback)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .event_valid_i      (event_valid),
+      .event_i            (events),
+      .reserved_i         (event_reserved),
+      .open_o             (event_open),
+      .prefetch_room_o    (prefetch_room),
+      .prefetch_room_all_o(prefetch_room_all),
+      .feedback_o         (feedback)
   );
 
   initial clk = 1'b0;
@@ -108,6 +112,23 @@ module apf_l2_queues_tb;
     obs = '0;
     event_valid = '0;
     events = '0;
+    event_reserved = '0;
+  endtask
+
+  // A bank pushes only into space it reserved, and reserves some more for ops behind
+  task automatic drive_events(input int bank, input int percent);
+    int room;
+    int pushes;
+    room   = EventDepth - event_model[bank].size();
+    pushes = 0;
+    for (int k = 0; k < EventPush; k++) begin
+      if (room > k && $urandom_range(99) < percent) begin
+        event_valid[bank][k] = 1'b1;
+        events[bank][k] = make_event(bank);
+        pushes++;
+      end
+    end
+    event_reserved[bank] = CountW'(pushes + $urandom_range(room - pushes));
   endtask
 
   // One cycle: the outputs shown before the edge are checked against the models, which are then
@@ -148,19 +169,19 @@ module apf_l2_queues_tb;
       obs_dropped += expected_drops;
     end
 
-    // event merge: free space and margin before the edge
-    for (int b = 0; b < NumBanks; b++) begin
-      check(int'(event_free[b]) == EventDepth - event_model[b].size(), $sformatf(
-            "bank %0d free %0d, expected %0d", b, event_free[b], EventDepth - event_model[b].size()
-            ));
-    end
+    // event merge: open space and the prefetch margin before the edge
     begin
-      bit low;
-      low = 1'b0;
+      bit all_room;
+      all_room = 1'b1;
       for (int b = 0; b < NumBanks; b++) begin
-        if (EventDepth - event_model[b].size() < Margin) low = 1'b1;
+        int open;
+        open = EventDepth - event_model[b].size() - int'(event_reserved[b]);
+        check(int'(event_open[b]) == open, $sformatf(
+              "bank %0d open %0d, expected %0d", b, event_open[b], open));
+        check(prefetch_room[b] == (open >= Margin), $sformatf("bank %0d prefetch room", b));
+        if (open < Margin) all_room = 1'b0;
       end
-      check(space_low == low, "space low");
+      check(prefetch_room_all == all_room, "prefetch room in every bank");
     end
     check(feedback == feedback_expect, $sformatf(
           "feedback line %0h valid %0b, expected line %0h valid %0b",
@@ -226,19 +247,9 @@ module apf_l2_queues_tb;
     end
   endtask
 
-  // Banks push events only into space they own, as the reservation guarantees
   task automatic run_events(input int cycles, input int percent);
     for (int n = 0; n < cycles; n++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        int room;
-        room = EventDepth - event_model[b].size();
-        for (int k = 0; k < EventPush; k++) begin
-          if (room > k && $urandom_range(99) < percent) begin
-            event_valid[b][k] = 1'b1;
-            events[b][k] = make_event(b);
-          end
-        end
-      end
+      for (int b = 0; b < NumBanks; b++) drive_events(b, percent);
       step();
     end
   endtask
@@ -272,7 +283,7 @@ module apf_l2_queues_tb;
 
   task automatic test_event_fill();
     run_events(200, 80);
-    check(space_low || event_model[0].size() > 0, "events back up under load");
+    check(event_model[0].size() > EventDepth - Margin, "events back up under load");
     run_events(100, 0);
     check(events_out > 0, "events leave");
   endtask
@@ -306,18 +317,11 @@ module apf_l2_queues_tb;
     test_reset_mid_traffic();
     for (int n = 0; n < 2000; n++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        int room;
         if ($urandom_range(99) < 50) begin
           obs_valid[b] = 1'b1;
           obs[b] = make_obs(b);
         end
-        room = EventDepth - event_model[b].size();
-        for (int k = 0; k < EventPush; k++) begin
-          if (room > k && $urandom_range(99) < 25) begin
-            event_valid[b][k] = 1'b1;
-            events[b][k] = make_event(b);
-          end
-        end
+        drive_events(b, 25);
       end
       step();
     end

@@ -9,6 +9,8 @@ module apf_l2_ram_tb;
   localparam int unsigned StateWidth = 63;
   localparam int unsigned SmallDepth = 48;  // below every macro depth
   localparam int unsigned SmallWidth = 100;
+  localparam int unsigned ShortDepth = 64;  // the reduced data array
+  localparam int unsigned ShortWidth = 512;
   localparam int unsigned RandomCycles = 40000;
 
   // DUTS
@@ -31,6 +33,12 @@ module apf_l2_ram_tb;
   logic [$clog2(SmallDepth)-1:0] small_addr;
   logic [SmallWidth-1:0] small_wdata;
   logic [SmallWidth-1:0] small_rdata;
+
+  logic short_req;
+  logic short_we;
+  logic [$clog2(ShortDepth)-1:0] short_addr;
+  logic [ShortWidth-1:0] short_wdata;
+  logic [ShortWidth-1:0] short_rdata;
 
   logic state_read;
   logic [$clog2(StateDepth)-1:0] state_raddr;
@@ -76,6 +84,18 @@ module apf_l2_ram_tb;
       .rdata_o(small_rdata)
   );
 
+  apf_l2_ram_1p #(
+      .Depth(ShortDepth),
+      .Width(ShortWidth)
+  ) u_short (
+      .clk_i  (clk),
+      .req_i  (short_req),
+      .we_i   (short_we),
+      .addr_i (short_addr),
+      .wdata_i(short_wdata),
+      .rdata_o(short_rdata)
+  );
+
   apf_l2_regfile #(
       .Depth(StateDepth),
       .Width(StateWidth)
@@ -98,16 +118,19 @@ module apf_l2_ram_tb;
   logic [DataWidth-1:0] data_model[DataDepth];
   logic [SmallWidth-1:0] small_model[SmallDepth];
   logic [StateWidth-1:0] state_model[StateDepth];
+  logic [ShortWidth-1:0] short_model[ShortDepth];
 
   // read data expected after the edge, held until the next read
   logic [TagWidth-1:0] tag_expect;
   logic [DataWidth-1:0] data_expect;
   logic [SmallWidth-1:0] small_expect;
   logic [StateWidth-1:0] state_expect;
+  logic [ShortWidth-1:0] short_expect;
   bit tag_known;
   bit data_known;
   bit small_known;
   bit state_known;
+  bit short_known;
 
   int passed;
   int failed;
@@ -166,6 +189,10 @@ module apf_l2_ram_tb;
     small_we = 1'b0;
     small_addr = '0;
     small_wdata = '0;
+    short_req = 1'b0;
+    short_we = 1'b0;
+    short_addr = '0;
+    short_wdata = '0;
     state_read = 1'b0;
     state_raddr = '0;
     state_write = 1'b0;
@@ -200,6 +227,14 @@ module apf_l2_ram_tb;
         small_known  = 1'b1;
       end
     end
+    if (short_req) begin
+      if (short_we) begin
+        short_model[short_addr] = short_wdata;
+      end else begin
+        short_expect = short_model[short_addr];
+        short_known  = 1'b1;
+      end
+    end
     if (state_read) begin
       state_expect = state_model[state_raddr];
       state_known  = 1'b1;
@@ -214,6 +249,7 @@ module apf_l2_ram_tb;
     if (data_known) check(data_rdata == data_expect, "data row read");
     if (small_known) check(small_rdata == small_expect, "flop row read");
     if (state_known) check(state_rdata == state_expect, "state row read");
+    if (short_known) check(short_rdata == short_expect, "short row read");
     drive_idle();
   endtask
 
@@ -235,6 +271,12 @@ module apf_l2_ram_tb;
         small_we    = 1'b1;
         small_addr  = a[$clog2(SmallDepth)-1:0];
         small_wdata = random_small_word();
+      end
+      if (a < ShortDepth) begin
+        short_req   = 1'b1;
+        short_we    = 1'b1;
+        short_addr  = a[$clog2(ShortDepth)-1:0];
+        short_wdata = random_data_word();
       end
       if (a < StateDepth) begin
         state_write = 1'b1;
@@ -266,6 +308,12 @@ module apf_l2_ram_tb;
         small_addr  = pick_address(SmallDepth);
         small_wdata = random_small_word();
       end
+      if ($urandom_range(3) != 0) begin
+        short_req   = 1'b1;
+        short_we    = $urandom_range(2) == 0;
+        short_addr  = pick_address(ShortDepth);
+        short_wdata = random_data_word();
+      end
       state_read  = $urandom_range(3) != 0;
       state_raddr = pick_address(StateDepth);
       state_write = $urandom_range(1) == 0;
@@ -285,6 +333,7 @@ module apf_l2_ram_tb;
     data_known = 1'b0;
     small_known = 1'b0;
     state_known = 1'b0;
+    short_known = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     drive_idle();
     @(negedge clk);

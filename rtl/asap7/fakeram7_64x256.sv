@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 fakeram7_64x256 macro.
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] storage_q[64];
+
+  // Read data stays until the next read, and a write leaves it alone
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      storage_q[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= storage_q[addr_in];
+    end
+  end
+
+endmodule
