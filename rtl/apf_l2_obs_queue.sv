@@ -51,9 +51,10 @@ module apf_l2_obs_queue
       .count_o   (count)
   );
 
+  // An idle lane shows zeros rather than a stale observation
   always_comb begin
     for (int k = 0; k < NumLanes; k++) begin
-      train_o[k] = oldest[k];
+      train_o[k] = valid[k] ? oldest[k] : '0;
       train_o[k].valid = valid[k];
     end
   end
