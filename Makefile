@@ -6,6 +6,7 @@ export TMPDIR := /tmp
 VERILATOR := verilator
 FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
+L2_UNIT_TESTS := ram ram-asap7 queues mem_arbiter regs
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
 .PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal
@@ -90,7 +91,6 @@ $(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 
 # The array testbench runs on the behavioral arrays and again on the ASAP7 macro models. A
 # testbench's C files (dv/l2/unit/apf_l2_<name>_*.c) are built with it.
-L2_UNIT_TESTS := ram ram-asap7 queues mem_arbiter regs
 L2_RTL := $(wildcard rtl/apf.f rtl/apf_l2.f rtl/*.sv rtl/asap7/*.sv)
 
 .PRECIOUS: $(BUILD)/l2_unit/%/sim
