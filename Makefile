@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 VERILATOR := verilator
 FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
-L2_UNIT_TESTS := ram ram-asap7 queues mem_arbiter regs
+L2_UNIT_TESTS := ram ram-asap7 ram-small-asap7 queues mem_arbiter regs
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
 .PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal
@@ -89,8 +89,8 @@ $(BUILD)/unit/%/sim: dv/unit/apf_%_tb.sv $(wildcard rtl/apf.f rtl/*.sv) Makefile
 	  -f rtl/apf.f $< --top-module apf_$*_tb \
 	  -Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log
 
-# The array testbench runs on the behavioral arrays and again on the ASAP7 macro models. A
-# testbench's C files (dv/l2/unit/apf_l2_<name>_*.c) are built with it.
+# The array testbench runs on the behavioral arrays and again on the ASAP7 macro models of both
+# builds. A testbench's C files (dv/l2/unit/apf_l2_<name>_*.c) are built with it.
 L2_RTL := $(wildcard rtl/apf.f rtl/apf_l2.f rtl/*.sv rtl/asap7/*.sv)
 
 .PRECIOUS: $(BUILD)/l2_unit/%/sim
@@ -104,12 +104,13 @@ $(BUILD)/l2_unit/%/sim: dv/l2/unit/apf_l2_%_tb.sv $(L2_RTL) $(wildcard dv/l2/uni
 	  -CFLAGS -I$(CURDIR)/sw -f rtl/apf_l2.f $< $(wildcard dv/l2/unit/apf_l2_$*_*.c) \
 	  --top-module apf_l2_$*_tb -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
 
-$(BUILD)/l2_unit/ram-asap7/sim: dv/l2/unit/apf_l2_ram_tb.sv $(L2_RTL) Makefile
+$(BUILD)/l2_unit/ram-asap7/sim $(BUILD)/l2_unit/ram-small-asap7/sim: $(BUILD)/l2_unit/%/sim: \
+  dv/l2/unit/apf_l2_ram_tb.sv $(L2_RTL) Makefile
 	@mkdir -p $(BUILD)/l2_unit
-	rm -rf $(BUILD)/l2_unit/ram-asap7
+	rm -rf $(BUILD)/l2_unit/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -DAPF_ASAP7 \
-	  -f rtl/apf_l2.f $(wildcard rtl/asap7/*.sv) $< --top-module apf_l2_ram_tb \
-	  -Mdir $(BUILD)/l2_unit/ram-asap7 -o sim > $(BUILD)/l2_unit/ram-asap7.build.log
+	  $(if $(findstring small,$*),-DAPF_SMALL) -f rtl/apf_l2.f $(wildcard rtl/asap7/*.sv) $< \
+	  --top-module apf_l2_ram_tb -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
 
 include dv/sim.mk
 

@@ -27,4 +27,15 @@ module apf_l2_data_ram
       .rdata_o(line_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A write is made only with the request, so a write strobe alone would be lost
+  a_write_requested :
+  assert property (@(posedge clk_i) write_i |-> req_i);
+
+  a_way_range :
+  assert property (@(posedge clk_i)
+                   req_i |-> way_i < WayIndexW'(Cfg.Ways - 1) || way_i == WayIndexW'(Cfg.Ways - 1));
+`endif
+
 endmodule

@@ -34,4 +34,10 @@ module apf_l2_state_rf
       .write_mask_i(write_mask_i)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_write_known :
+  assert property (@(posedge clk_i) write_i |-> !$isunknown({write_set_i, write_mask_i}));
+`endif
+
 endmodule

@@ -28,4 +28,11 @@ module apf_l2_tag_ram
       .rdata_o(row_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A write is made only with the request, so a write strobe alone would be lost
+  a_write_requested :
+  assert property (@(posedge clk_i) write_i |-> req_i);
+`endif
+
 endmodule

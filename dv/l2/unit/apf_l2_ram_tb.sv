@@ -1,12 +1,19 @@
-// Unit testbench of the L2 array wrappers at the full-size array shapes.
+// Unit testbench of the L2 bank arrays and their wrappers.
 module apf_l2_ram_tb;
+  import apf_l2_pkg::*;
 
-  localparam int unsigned TagDepth = 512;
-  localparam int unsigned TagWidth = 592;
-  localparam int unsigned DataDepth = 8192;
+  // Array shapes of the specification: a tag row holds a tag and a 2-bit source per way, a state
+  // row three bits per way and the replacement bits, and a data row one line.
+  localparam l2_cfg_t Cfg = L2DefaultCfg;
+  localparam int unsigned SetBits = $clog2(Cfg.SetsPerBank);
+  localparam int unsigned WayBits = $clog2(Cfg.Ways);
+  localparam int unsigned TagBits = apf_pkg::LineW - $clog2(Cfg.Banks) - SetBits;
+  localparam int unsigned TagDepth = Cfg.SetsPerBank;
+  localparam int unsigned TagWidth = Cfg.Ways * (TagBits + 2);
+  localparam int unsigned DataDepth = Cfg.SetsPerBank * Cfg.Ways;
   localparam int unsigned DataWidth = 512;
-  localparam int unsigned StateDepth = 512;
-  localparam int unsigned StateWidth = 63;
+  localparam int unsigned StateDepth = Cfg.SetsPerBank;
+  localparam int unsigned StateWidth = 4 * Cfg.Ways - 1;
   localparam int unsigned SmallDepth = 48;  // below every macro depth
   localparam int unsigned SmallWidth = 100;
   localparam int unsigned ShortDepth = 64;  // the reduced data array
@@ -48,28 +55,28 @@ module apf_l2_ram_tb;
   logic [StateWidth-1:0] state_wdata;
   logic [StateWidth-1:0] state_wmask;
 
-  apf_l2_ram_1p #(
-      .Depth(TagDepth),
-      .Width(TagWidth)
+  apf_l2_tag_ram #(
+      .Cfg(Cfg)
   ) u_tag (
       .clk_i  (clk),
       .req_i  (tag_req),
-      .we_i   (tag_we),
-      .addr_i (tag_addr),
-      .wdata_i(tag_wdata),
-      .rdata_o(tag_rdata)
+      .write_i(tag_we),
+      .set_i  (tag_addr),
+      .row_i  (tag_wdata),
+      .row_o  (tag_rdata)
   );
 
-  apf_l2_ram_1p #(
-      .Depth(DataDepth),
-      .Width(DataWidth)
+  // row = set x Ways + way
+  apf_l2_data_ram #(
+      .Cfg(Cfg)
   ) u_data (
       .clk_i  (clk),
       .req_i  (data_req),
-      .we_i   (data_we),
-      .addr_i (data_addr),
-      .wdata_i(data_wdata),
-      .rdata_o(data_rdata)
+      .write_i(data_we),
+      .set_i  (data_addr[WayBits+:SetBits]),
+      .way_i  (data_addr[WayBits-1:0]),
+      .line_i (data_wdata),
+      .line_o (data_rdata)
   );
 
   apf_l2_ram_1p #(
@@ -96,17 +103,16 @@ module apf_l2_ram_tb;
       .rdata_o(short_rdata)
   );
 
-  apf_l2_regfile #(
-      .Depth(StateDepth),
-      .Width(StateWidth)
+  apf_l2_state_rf #(
+      .Cfg(Cfg)
   ) u_state (
       .clk_i       (clk),
       .read_i      (state_read),
-      .read_addr_i (state_raddr),
-      .read_data_o (state_rdata),
+      .read_set_i  (state_raddr),
+      .read_row_o  (state_rdata),
       .write_i     (state_write),
-      .write_addr_i(state_waddr),
-      .write_data_i(state_wdata),
+      .write_set_i (state_waddr),
+      .write_row_i (state_wdata),
       .write_mask_i(state_wmask)
   );
 
