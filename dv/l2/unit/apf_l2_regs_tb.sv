@@ -554,6 +554,50 @@ module apf_l2_regs_tb;
     check_counters("after a clear");
   endtask
 
+  // A read during traffic returns a value between the count SettleCycles before its access phase
+  // and the count at it
+  task automatic test_counters_live();
+    logic [31:0] history[int][NumCounters];
+    bit done;
+    done = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < 400; n++) begin
+          logic [NumCounters-1:0][IncW-1:0] increment;
+          for (int k = 0; k < NumCounters; k++) increment[k] = IncW'($urandom_range(MaxEvents));
+          count(increment);
+          history[cycle] = counter_model;
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          int k;
+          int access;
+          logic [31:0] data;
+          bit error;
+          k = $urandom_range(NumCounters - 1);
+          @(negedge clk);
+          access = cycle + 1;
+          apb(1'b0, CounterBase + 12'(4 * k), '0, 4'hF, data, error);
+          if (history.exists(access) && history.exists(access - int'(SettleCycles))) begin
+            check(
+                !error && data >= history[access-int'(SettleCycles)][k] &&
+                      data <= history[access][k],
+                $sformatf(
+                "counter %0d read in traffic gives %0d, not within %0d to %0d",
+                k,
+                data,
+                history[access-int'(SettleCycles)][k],
+                history[access][k]
+                ));
+          end
+        end
+      end
+    join
+    check_counters("after traffic with reads");
+  endtask
+
   // Counters start just below the top, each one lower than the last, and count one a cycle
   task automatic test_saturation();
     logic [NumCounters-1:0][31:0] start;
@@ -634,6 +678,7 @@ module apf_l2_regs_tb;
     reset_all();
     test_counters_each();
     test_counters_random();
+    test_counters_live();
     test_saturation();
     test_reset_mid_traffic();
     $display("apf_l2_regs_tb: %0d passed, %0d failed", passed, failed);
