@@ -7,8 +7,9 @@ VERILATOR := verilator
 FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
+L2_MODEL_SOURCES := $(wildcard dv/l2/model/apf_l2_model*.c)
 
-.PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal
+.PHONY: ci lint elab test top-tests unit model-test l2-model-test mutants traces clean formal
 
 ci: lint elab formal test mutants coverage
 
@@ -32,7 +33,7 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test unit smoke-small top-tests
+test: model-test l2-model-test unit smoke-small top-tests
 
 top-tests: sim-run
 
@@ -45,6 +46,16 @@ model-test:
 	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
 	  -o $(BUILD)/model/test_model_small
 	$(BUILD)/model/test_model_small
+
+# The L2 model likewise, at both sizes
+l2-model-test:
+	@mkdir -p $(BUILD)/l2/model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/l2/model $(L2_MODEL_SOURCES) dv/l2/model/test_l2_model.c \
+	  -o $(BUILD)/l2/model/test_l2_model
+	$(BUILD)/l2/model/test_l2_model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Isw -Idv/l2/model $(L2_MODEL_SOURCES) \
+	  dv/l2/model/test_l2_model.c -o $(BUILD)/l2/model/test_l2_model_small
+	$(BUILD)/l2/model/test_l2_model_small
 
 unit: $(UNIT_TESTS:%=unit-%)
 

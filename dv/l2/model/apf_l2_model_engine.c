@@ -1,0 +1,350 @@
+#include <string.h>
+
+#include "apf_l2_model_state.h"
+
+// HELPERS
+static const char *const kind_names[] = {"fill done", "late merge", "first use", "evicted unused"};
+
+static int owes_fill_done(const prefetch_t *prefetch) {
+  return prefetch->state == PF_TAKEN || prefetch->state == PF_MSHR || prefetch->state == PF_HINT;
+}
+
+// Oldest prefetch of the line in the given state, counting only fresh ones when asked
+static int prefetch_find(uint64_t line, int fill, int state, int fresh_only) {
+  for (int p = 0; p < lm.prefetch_count; p++) {
+    const prefetch_t *prefetch = &lm.prefetches[p];
+    if (prefetch->line != line || prefetch->state != state) continue;
+    if (fill >= 0 && prefetch->fill != fill) continue;
+    if (fresh_only && prefetch->stale) continue;
+    return p;
+  }
+  return -1;
+}
+
+void engine_reset_state(void) {
+  lm.prefetch_count = 0;
+  lm.pairing_count = 0;
+  lm.stale_waiting = 0;
+  lm.engine_in_reset = 0;
+  lm.event_cycle = NEVER;
+  lm.prefetch_cycle = NEVER;
+  lm.flush_done_cycle = 0;
+}
+
+// PREFETCH PORT
+int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
+  lm.failed_now = 0;
+  line &= LINE_MASK;
+  (void)conf;
+  intake_closed("prefetch");
+  if (lm.stale_waiting)
+    l2_fail("prefetch of line 0x%llx taken before the prefetches older than the engine reset finished",
+            (unsigned long long)line);
+  if (lm.prefetch_cycle == lm.cycle) l2_fail("second prefetch taken in one cycle");
+  lm.prefetch_cycle = lm.cycle;
+
+  lm.prefetches = grow(lm.prefetches, &lm.prefetch_capacity, lm.prefetch_count, sizeof *lm.prefetches);
+  prefetch_t *prefetch = &lm.prefetches[lm.prefetch_count++];
+  memset(prefetch, 0, sizeof *prefetch);
+  prefetch->line = line;
+  prefetch->fill = fill ? FILL_LLC : FILL_L2;
+  prefetch->source = source & 3;
+  prefetch->state = PF_TAKEN;
+  prefetch->taken = lm.cycle;
+  counter_add(CNT_PREFETCHES);
+  return lm.failed_now;
+}
+
+// Returns the prefetch that a memory read serves, or -1
+int prefetch_for_memory_read(uint64_t line, int kind) {
+  int index;
+  switch (kind) {
+    case MEM_PREFETCH:
+      index = prefetch_find(line, FILL_L2, PF_TAKEN, 0);
+      if (index < 0) {
+        l2_fail("prefetch memory read of line 0x%llx with no prefetch waiting for it", (unsigned long long)line);
+        return -1;
+      }
+      lm.prefetches[index].state = PF_MSHR;
+      return index;
+    case MEM_HINT:
+      index = prefetch_find(line, FILL_LLC, PF_TAKEN, 0);
+      if (index < 0) {
+        l2_fail("LLC hint of line 0x%llx with no LLC-only prefetch waiting for it", (unsigned long long)line);
+        return -1;
+      }
+      lm.prefetches[index].state = PF_HINT;
+      return index;
+    default:
+      // A prefetch MSHR that a demand joined before its read went out
+      index = prefetch_find(line, FILL_L2, PF_TAKEN, 0);
+      if (index < 0 || !lm.prefetches[index].late_merged) return -1;
+      lm.prefetches[index].state = PF_MSHR;
+      return index;
+  }
+}
+
+void prefetch_data_returned(int index, int error) {
+  prefetch_t *prefetch = &lm.prefetches[index];
+  prefetch->data_returned = 1;
+  prefetch->data_error = error;
+  if (prefetch->stale) {
+    prefetch->state = PF_FINISHED;
+    lm.stale_waiting--;
+  }
+}
+
+// ENGINE RESET AND READY
+void apf_l2_model_engine_reset(void) {
+  lm.engine_in_reset = 1;
+  for (int p = 0; p < lm.prefetch_count; p++) {
+    prefetch_t *prefetch = &lm.prefetches[p];
+    if (!owes_fill_done(prefetch) || prefetch->stale) continue;
+    prefetch->stale = 1;
+    lm.stale_waiting++;
+  }
+  lm.pairing_count = 0;
+}
+
+int apf_l2_model_prefetch_ready(int ready) {
+  lm.failed_now = 0;
+  if (!ready && lm.prefetch_cycle == lm.cycle) l2_fail("prefetch taken while ready is low");
+  if (!ready || lm.engine_in_reset || lm.stale_waiting == 0) return lm.failed_now;
+
+  // Ready rises with older prefetches left: those still waiting for memory are
+  // an error, and any other is taken as finished, so a later memory read or
+  // fill done of it fails
+  for (int p = 0; p < lm.prefetch_count; p++) {
+    prefetch_t *prefetch = &lm.prefetches[p];
+    if (!prefetch->stale || !owes_fill_done(prefetch)) continue;
+    if (prefetch->state == PF_MSHR)
+      l2_fail("prefetch ready high while line 0x%llx, taken before the engine reset, waits for memory",
+              (unsigned long long)prefetch->line);
+    prefetch->state = PF_FINISHED;
+  }
+  lm.stale_waiting = 0;
+  return lm.failed_now;
+}
+
+// FEEDBACK EVENTS
+static void fill_done(uint64_t line, int source, int victim_valid, uint64_t victim_line) {
+  int index = prefetch_find(line, -1, PF_MSHR, 1);
+  if (index < 0) index = prefetch_find(line, -1, PF_HINT, 1);
+  if (index < 0) index = prefetch_find(line, -1, PF_TAKEN, 1);
+  if (index < 0) {
+    int stale = 0;
+    for (int p = 0; p < lm.prefetch_count; p++)
+      if (lm.prefetches[p].line == line && lm.prefetches[p].stale && owes_fill_done(&lm.prefetches[p])) stale = 1;
+    l2_fail(stale ? "fill done of line 0x%llx, taken before the engine reset, is sent"
+                  : "fill done of line 0x%llx with no prefetch owing one",
+            (unsigned long long)line);
+    return;
+  }
+  prefetch_t *prefetch = &lm.prefetches[index];
+  if (source != prefetch->source)
+    l2_fail("fill done of line 0x%llx with source %d, taken with %d", (unsigned long long)line, source,
+            prefetch->source);
+
+  int installs = prefetch->state == PF_MSHR && !prefetch->data_error;
+  if (prefetch->state == PF_MSHR && !prefetch->data_returned)
+    l2_fail("fill done of line 0x%llx before its memory data", (unsigned long long)line);
+  if (prefetch->state == PF_TAKEN && prefetch->late_merged)
+    l2_fail("late merge reported for line 0x%llx, whose prefetch was dropped", (unsigned long long)line);
+  if (victim_valid && !installs)
+    l2_fail("fill done of line 0x%llx names a victim without a fill", (unsigned long long)line);
+  if (prefetch->state == PF_TAKEN) counter_add(CNT_PREFETCH_DROPS);
+  if (prefetch->state == PF_MSHR) counter_add(CNT_PREFETCH_FILLS);
+
+  if (victim_valid && installs) {
+    victim_line &= LINE_MASK;
+    if (victim_line == line || line_bank(victim_line) != line_bank(line) || line_set(victim_line) != line_set(line))
+      l2_fail("fill done of line 0x%llx names victim 0x%llx outside its set", (unsigned long long)line,
+              (unsigned long long)victim_line);
+    line_state_t *victim = line_state(victim_line);
+    if (victim->installed == NEVER && !victim->evicted_unreported)
+      l2_fail("fill done of line 0x%llx names victim 0x%llx, which the L2 does not hold", (unsigned long long)line,
+              (unsigned long long)victim_line);
+    victim->installed = NEVER;
+    victim->evicted_unreported = 0;
+    if (victim->marked >= 0) victim->victim_events++;
+  }
+
+  prefetch->state = PF_FINISHED;
+  if (installs) {
+    line_state_t *state = line_state(line);
+    state->installed = lm.cycle;
+    if (!prefetch->late_merged) {
+      prefetch->state = PF_MARKED;
+      state->marked = index;
+      state->victim_events = 0;
+    }
+  }
+}
+
+static void late_merge(uint64_t line, int source) {
+  int index = prefetch_find(line, FILL_L2, PF_MSHR, 0);
+  if (index < 0 || lm.prefetches[index].late_merged) index = prefetch_find(line, FILL_L2, PF_TAKEN, 0);
+  if (index < 0 || lm.prefetches[index].late_merged) {
+    l2_fail("late merge of line 0x%llx with no prefetch MSHR that has not merged", (unsigned long long)line);
+    return;
+  }
+  prefetch_t *prefetch = &lm.prefetches[index];
+  if (source != prefetch->source)
+    l2_fail("late merge of line 0x%llx with source %d, taken with %d", (unsigned long long)line, source,
+            prefetch->source);
+  prefetch->late_merged = 1;
+  counter_add(CNT_LATE_MERGES);
+  pairing_add(line, 1);
+}
+
+static void mark_event(int kind, uint64_t line, int source) {
+  line_state_t *state = line_state(line);
+  if (state->marked < 0 || lm.prefetches[state->marked].state != PF_MARKED) {
+    l2_fail("%s of line 0x%llx, which holds no prefetch mark", kind_names[kind], (unsigned long long)line);
+    return;
+  }
+  prefetch_t *prefetch = &lm.prefetches[state->marked];
+  if (source != prefetch->source)
+    l2_fail("%s of line 0x%llx with source %d, stored with %d", kind_names[kind], (unsigned long long)line, source,
+            prefetch->source);
+  if (kind == FB_FIRST_USE) {
+    if (state->victim_events) l2_fail("first use of line 0x%llx after it was a victim", (unsigned long long)line);
+    pairing_add(line, 1);
+  } else {
+    // The fill that evicted the line may report it as its victim later
+    state->installed = NEVER;
+    if (state->victim_events)
+      state->victim_events--;
+    else
+      state->evicted_unreported = 1;
+  }
+  prefetch->state = PF_FINISHED;
+  state->marked = -1;
+}
+
+int apf_l2_model_feedback(int kind, uint64_t line, int source, int victim_valid, uint64_t victim_line) {
+  lm.failed_now = 0;
+  line &= LINE_MASK;
+  if (lm.event_cycle == lm.cycle) l2_fail("second feedback event in one cycle");
+  lm.event_cycle = lm.cycle;
+
+  switch (kind) {
+    case FB_FILL_DONE:
+      fill_done(line, source, victim_valid, victim_line);
+      break;
+    case FB_LATE_MERGE:
+      late_merge(line, source);
+      break;
+    case FB_FIRST_USE:
+    case FB_EVICTED_UNUSED:
+      mark_event(kind, line, source);
+      break;
+    default:
+      l2_fail("feedback kind %d", kind);
+  }
+  if (kind != FB_FILL_DONE && victim_valid)
+    l2_fail("%s of line 0x%llx with a victim", kind_names[kind & 3], (unsigned long long)line);
+  return lm.failed_now;
+}
+
+// TRAINING OBSERVATIONS
+// A late merge or first use and the prefetch-hit observation of the same
+// demand leave by different queues, so either can come first.
+void pairing_add(uint64_t line, int is_event) {
+  for (int p = 0; p < lm.pairing_count; p++) {
+    if (lm.pairings[p].line == line && lm.pairings[p].is_event != is_event) {
+      lm.pairings[p] = lm.pairings[--lm.pairing_count];
+      return;
+    }
+  }
+  lm.pairings = grow(lm.pairings, &lm.pairing_capacity, lm.pairing_count, sizeof *lm.pairings);
+  pairing_t *pairing = &lm.pairings[lm.pairing_count++];
+  pairing->line = line;
+  pairing->cycle = lm.cycle;
+  pairing->is_event = is_event;
+}
+
+int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page) {
+  lm.failed_now = 0;
+  if (lm.train_cycle != lm.cycle) lm.train_lanes = 0;
+  lm.train_cycle = lm.cycle;
+  if (lane < 0 || lane > 1 || (lm.train_lanes & (1 << lane)))
+    l2_fail("training lane %d given twice or out of range", lane);
+  lm.train_lanes |= 1 << (lane & 1);
+
+  int found = -1;
+  for (int r = 0; r < lm.unobserved_count && found < 0; r++) {
+    const unobserved_t *read = &lm.unobserved[r];
+    if (read->addr == addr && read->pc == pc && read->large_page == large_page) found = r;
+  }
+  if (found < 0) {
+    l2_fail("training lane %d shows address 0x%llx, PC 0x%llx with no read taken", lane, (unsigned long long)addr,
+            (unsigned long long)pc);
+    return lm.failed_now;
+  }
+  lm.unobserved[found] = lm.unobserved[--lm.unobserved_count];
+  lm.observations++;
+
+  switch (kind) {
+    case TRAIN_HIT:
+      counter_add(CNT_READ_HITS);
+      break;
+    case TRAIN_MISS:
+      counter_add(CNT_READ_MISSES);
+      break;
+    case TRAIN_PREFETCH_HIT:
+      pairing_add((addr >> 6) & LINE_MASK, 0);
+      break;
+    default:
+      l2_fail("training lane %d with kind %d", lane, kind);
+  }
+  return lm.failed_now;
+}
+
+// FLUSH AND FINAL CHECKS
+void engine_flush_done(void) {
+  for (int p = 0; p < lm.prefetch_count; p++) {
+    const prefetch_t *prefetch = &lm.prefetches[p];
+    if (!prefetch->stale && owes_fill_done(prefetch))
+      l2_fail("flush ended with line 0x%llx owing a fill done", (unsigned long long)prefetch->line);
+  }
+  lm.flush_done_cycle = lm.cycle;
+}
+
+int engine_final_check(void) {
+  for (int p = 0; p < lm.prefetch_count; p++) {
+    const prefetch_t *prefetch = &lm.prefetches[p];
+    if (!prefetch->stale && owes_fill_done(prefetch)) {
+      l2_fail("prefetch of line 0x%llx taken in cycle %llu has no fill done", (unsigned long long)prefetch->line,
+              (unsigned long long)prefetch->taken);
+      break;
+    }
+    if (prefetch->state == PF_MARKED && prefetch->taken < lm.flush_done_cycle) {
+      l2_fail("line 0x%llx still marked as prefetched after a flush", (unsigned long long)prefetch->line);
+      break;
+    }
+  }
+  for (int n = 0; n < lm.line_count; n++) {
+    if (lm.lines[n].victim_events) {
+      l2_fail("victim 0x%llx was marked as prefetched and has no evicted unused", (unsigned long long)lm.lines[n].line);
+      break;
+    }
+  }
+
+  // Events without their observation are allowed only as far as observations were dropped
+  int events = 0;
+  for (int p = 0; p < lm.pairing_count; p++) {
+    if (!lm.pairings[p].is_event) {
+      l2_fail("prefetch hit observed on line 0x%llx with no late merge or first use",
+              (unsigned long long)lm.pairings[p].line);
+      break;
+    }
+    events++;
+  }
+  if (events > lm.unobserved_count)
+    l2_fail("%d late merges or first uses without a prefetch-hit observation, %d observations missing", events,
+            lm.unobserved_count);
+  return lm.failed_now;
+}
+
+void engine_end_cycle(void) { lm.engine_in_reset = 0; }

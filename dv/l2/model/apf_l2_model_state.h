@@ -1,0 +1,261 @@
+#ifndef APF_L2_MODEL_STATE_H
+#define APF_L2_MODEL_STATE_H
+
+#include <stdint.h>
+
+#include "apf_l2_model.h"
+
+// SIZES
+// Each follows one field of the L2's configuration struct. APF_SMALL selects
+// the reduced build.
+#ifdef APF_SMALL
+#define L2_BANKS 2
+#define L2_SETS 16  // a bank
+#define L2_WAYS 4
+#define L2_MSHRS 4  // a bank
+#define L2_TARGETS 2
+#define L2_WB_ENTRIES 2  // a bank
+#define L2_PREFETCH_LIMIT_RESET 3
+#else
+#define L2_BANKS 4
+#define L2_SETS 512
+#define L2_WAYS 16
+#define L2_MSHRS 16
+#define L2_TARGETS 4
+#define L2_WB_ENTRIES 16
+#define L2_PREFETCH_LIMIT_RESET 12
+#endif
+
+#define LOG2_OF(n)                                                             \
+  ((n) >= 512 ? 9 : (n) >= 256 ? 8 : (n) >= 128 ? 7 : (n) >= 64 ? 6 :          \
+   (n) >= 32 ? 5 : (n) >= 16 ? 4 : (n) >= 8 ? 3 : (n) >= 4 ? 2 : (n) >= 2 ? 1 : 0)
+#define L2_BANK_BITS LOG2_OF(L2_BANKS)
+#define L2_SET_BITS LOG2_OF(L2_SETS)
+#define L2_MSHR_BITS LOG2_OF(L2_MSHRS)
+#define L2_WB_BITS LOG2_OF(L2_WB_ENTRIES)
+#define L2_SWEEP_CYCLES L2_SETS  // one set a cycle in every bank
+
+_Static_assert((1 << L2_BANK_BITS) == L2_BANKS, "banks");
+_Static_assert((1 << L2_SET_BITS) == L2_SETS, "sets");
+_Static_assert((1 << L2_MSHR_BITS) == L2_MSHRS, "MSHRs");
+_Static_assert((1 << L2_WB_BITS) == L2_WB_ENTRIES, "write-back entries");
+
+// FIXED SIZES
+#define LINE_BITS 46
+#define LINE_MASK ((1ull << LINE_BITS) - 1)
+#define NEVER UINT64_MAX
+#define ERROR_TEXT 512
+
+// PORT CODES
+enum { OP_READ, OP_WRITEBACK };
+enum { MEM_DEMAND, MEM_PREFETCH, MEM_HINT };
+enum { FB_FILL_DONE, FB_LATE_MERGE, FB_FIRST_USE, FB_EVICTED_UNUSED };
+enum { TRAIN_HIT, TRAIN_MISS, TRAIN_PREFETCH_HIT };
+enum { FILL_L2, FILL_LLC };
+
+// PREFETCH STATES
+enum {
+  PF_TAKEN,     // in the queue or the pipe, or holding an MSHR whose read is not seen yet
+  PF_MSHR,      // its memory read was sent
+  PF_HINT,      // LLC-only, its hint was sent
+  PF_MARKED,    // filled, the line holds the prefetch mark
+  PF_FINISHED,  // fill done sent without a mark left, or the mark was used or evicted
+};
+
+typedef struct {
+  uint32_t word[APF_L2_LINE_WORDS];
+} line_data_t;
+
+// One write-back of a line, or the line's value at reset (port -1)
+typedef struct {
+  line_data_t data;
+  int port;
+  uint64_t taken;
+  uint64_t visible;     // first cycle it is known to be the line's value
+  uint64_t superseded;  // first cycle a later write is known to be in place
+  int pending;          // the write ack is not given yet
+} version_t;
+
+typedef struct {
+  uint64_t line;
+  version_t *versions;
+  int version_count;
+  int version_capacity;
+  line_data_t image;    // what memory holds
+  int last_fill_error;  // the last memory read data of the line carried an error
+  uint64_t installed;   // last fill or write-back install seen, NEVER when absent
+  int marked;           // index of the prefetch that marks the line, or -1
+  int victim_events;    // evicted-unused events owed for the line as a victim
+  int evicted_unreported;  // evicted unused came before the fill that names the line as victim
+} line_state_t;
+
+typedef struct {
+  int port;
+  int op;
+  uint32_t id;
+  uint64_t line;
+  uint64_t addr;
+  uint64_t pc;
+  int large_page;
+  uint64_t taken;
+  int error_allowed;
+  line_data_t data;
+} request_t;
+
+typedef struct {
+  uint64_t addr;
+  uint64_t pc;
+  int large_page;
+  uint64_t taken;
+} unobserved_t;
+
+typedef struct {
+  uint32_t id;
+  uint64_t line;
+  int kind;
+  uint64_t sent;
+  int prefetch;  // index of the prefetch that the read serves, or -1
+} memory_read_t;
+
+typedef struct {
+  uint32_t id;
+  uint64_t line;
+  uint64_t sent;
+} memory_write_t;
+
+typedef struct {
+  uint64_t line;
+  int fill;
+  int source;
+  int state;
+  int late_merged;
+  int data_returned;
+  int data_error;
+  int stale;  // taken before an engine reset, so its fill done is discarded
+  uint64_t taken;
+} prefetch_t;
+
+// A late merge or first use waiting for its prefetch-hit observation, or the reverse
+typedef struct {
+  uint64_t line;
+  uint64_t cycle;
+  int is_event;
+} pairing_t;
+
+// COUNTERS
+enum {
+  CNT_READS,
+  CNT_READ_HITS,
+  CNT_READ_MISSES,
+  CNT_WRITEBACKS,
+  CNT_PREFETCHES,
+  CNT_PREFETCH_FILLS,
+  CNT_PREFETCH_DROPS,
+  CNT_LATE_MERGES,
+  CNT_DIRTY_EVICTIONS,
+  CNT_MEMORY_ERRORS,
+  CNT_SLOTS
+};
+
+typedef struct {
+  uint64_t cycle;
+  uint64_t seed;
+  uint64_t reset_cycle;
+  int errors;
+  char error[ERROR_TEXT];
+  int failed_now;
+
+  // lines
+  line_state_t *lines;
+  int line_count;
+  int line_capacity;
+  int *line_index;  // open addressing, -1 empty
+  int index_capacity;
+
+  // upstream
+  request_t *requests;
+  int request_count;
+  int request_capacity;
+  unobserved_t *unobserved;
+  int unobserved_count;
+  int unobserved_capacity;
+
+  // memory
+  memory_read_t *reads;
+  int read_count;
+  int read_capacity;
+  memory_write_t *writes;
+  int write_count;
+  int write_capacity;
+
+  // engine
+  prefetch_t *prefetches;
+  int prefetch_count;
+  int prefetch_capacity;
+  pairing_t *pairings;
+  int pairing_count;
+  int pairing_capacity;
+  int stale_waiting;  // stale prefetches not yet known to be finished
+  int engine_in_reset;
+  uint64_t event_cycle;  // cycle of the last feedback event
+  uint64_t prefetch_cycle;
+  uint64_t train_cycle;
+  int train_lanes;
+  uint64_t flush_done_cycle;
+
+  // registers
+  int flush_busy;
+  uint64_t flush_start;
+  uint32_t prefetch_limit;
+  uint32_t counter[CNT_SLOTS];
+  uint32_t observations;
+} l2_model_t;
+
+extern l2_model_t lm;
+
+// SHARED HELPERS
+void l2_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
+void *grow(void *array, int *capacity, int count, size_t size);
+line_state_t *line_state(uint64_t line);
+line_state_t *line_find(uint64_t line);
+uint32_t line_bank(uint64_t line);
+uint32_t line_set(uint64_t line);
+void line_initial(uint64_t line, line_data_t *data);
+int data_equal(const line_data_t *a, const line_data_t *b);
+void data_load(line_data_t *data, const uint32_t *words);
+
+// MEMORY IDS
+// A read's ID is its bank and MSHR, a write's its bank and write-back entry,
+// the bank in the upper bits
+#define ID_ENTRY_BITS (L2_MSHR_BITS > L2_WB_BITS ? L2_MSHR_BITS : L2_WB_BITS)
+static inline uint32_t id_bank(uint32_t id) { return (id >> ID_ENTRY_BITS) & (L2_BANKS - 1); }
+static inline uint32_t id_entry(uint32_t id) { return id & ((1u << ID_ENTRY_BITS) - 1); }
+static inline uint32_t id_unused_bits(uint32_t id) { return id >> (ID_ENTRY_BITS + L2_BANK_BITS); }
+
+// DATA ORDER
+void versions_reset(line_state_t *state, const line_data_t *value);
+void version_write(line_state_t *state, int port, const line_data_t *data);
+int version_acknowledge(line_state_t *state, int port, uint64_t taken);
+int version_observe(line_state_t *state, const line_data_t *data, uint64_t order_after);
+void versions_prune(line_state_t *state, uint64_t oldest_read);
+int versions_current(const line_state_t *state);
+
+// PORTS
+void counter_add(int slot);
+int intake_closed(const char *what);
+int ports_final_check(void);
+
+// ENGINE SIDE
+void engine_reset_state(void);
+int prefetch_for_memory_read(uint64_t line, int kind);
+void prefetch_data_returned(int index, int error);
+void pairing_add(uint64_t line, int is_event);
+int engine_final_check(void);
+void engine_flush_done(void);
+void engine_end_cycle(void);
+
+// REGISTERS
+void l2_flush_start(void);
+void l2_flush_end(void);
+
+#endif

@@ -1,0 +1,739 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "apf_l2_model.h"
+#include "apf_l2_model_state.h"
+
+#define SEED 0x5EED0001ull
+
+static int passed;
+static int failed;
+static int ready_level;
+static uint32_t next_id;
+
+// CHECKS
+static void expect_ok(int result, const char *name) {
+  if (result == 0) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL %s: flagged an allowed outcome (%s)\n", name, apf_l2_model_last_error());
+}
+
+static void expect_flag(int result, const char *name) {
+  if (result != 0) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL %s: accepted a forbidden outcome\n", name);
+}
+
+static void expect_true(int condition, const char *name) {
+  if (condition) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL %s\n", name);
+}
+
+// LINES AND DATA
+typedef struct {
+  uint32_t word[APF_L2_LINE_WORDS];
+} value_t;
+
+static value_t initial(uint64_t line) {
+  value_t value;
+  apf_l2_model_initial_line(line, value.word);
+  return value;
+}
+
+static value_t pattern(uint32_t tag) {
+  value_t value;
+  for (int w = 0; w < APF_L2_LINE_WORDS; w++) value.word[w] = tag * 0x01000193u + (uint32_t)w;
+  return value;
+}
+
+// Half of one value and half of another
+static value_t mixed(const value_t *low, const value_t *high) {
+  value_t value = *low;
+  for (int w = APF_L2_LINE_WORDS / 2; w < APF_L2_LINE_WORDS; w++) value.word[w] = high->word[w];
+  return value;
+}
+
+static uint64_t addr_of(uint64_t line) { return line << 6 | 0x18; }
+
+// Lines of one bank and set, the first n of them
+static uint64_t same_set(uint64_t line, int n) {
+  uint64_t step = (uint64_t)L2_BANKS * L2_SETS;
+  uint64_t other = line + step * (uint64_t)n;
+  // Stepping by banks times sets keeps the set but can move the bank
+  while (line_bank(other) != line_bank(line) || line_set(other) != line_set(line)) other += step;
+  return other;
+}
+
+static uint32_t read_id(uint64_t line, uint32_t mshr) { return line_bank(line) << ID_ENTRY_BITS | mshr; }
+
+// PORT HELPERS
+static void cycle(void) {
+  apf_l2_model_prefetch_ready(ready_level);
+  apf_l2_model_end_cycle();
+}
+
+static void idle(int cycles) {
+  for (int i = 0; i < cycles; i++) cycle();
+}
+
+static void start(void) {
+  apf_l2_model_reset(SEED);
+  ready_level = 1;
+  next_id = 1;
+  idle(L2_SWEEP_CYCLES);
+}
+
+static int read_request(int port, uint32_t id, uint64_t line) {
+  return apf_l2_model_request(port, OP_READ, id, addr_of(line), 0x400000 + 4 * line, 0, NULL);
+}
+
+static int writeback_request(int port, uint32_t id, uint64_t line, const value_t *value) {
+  return apf_l2_model_request(port, OP_WRITEBACK, id, line << 6, 0, 0, value->word);
+}
+
+static int observe(int lane, uint64_t line, int kind) {
+  return apf_l2_model_train(lane, 0x400000 + 4 * line, addr_of(line), kind, 0);
+}
+
+static int read_response(int port, uint32_t id, const value_t *value) {
+  return apf_l2_model_response(port, OP_READ, id, value->word, 0);
+}
+
+static int write_ack(int port, uint32_t id) { return apf_l2_model_response(port, OP_WRITEBACK, id, NULL, 0); }
+
+// A read that misses, from request to response, on an idle L2
+static int read_miss(int port, uint64_t line) {
+  uint32_t id = next_id++;
+  value_t value;
+  int result = read_request(port, id, line);
+  cycle();
+  result |= observe(0, line, TRAIN_MISS);
+  result |= apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND);
+  idle(3);
+  value = initial(line);
+  result |= apf_l2_model_read_data(read_id(line, 0), value.word, 0);
+  idle(2);
+  result |= read_response(port, id, &value);
+  cycle();
+  return result;
+}
+
+static int read_hit(int port, uint64_t line, const value_t *value) {
+  uint32_t id = next_id++;
+  int result = read_request(port, id, line);
+  cycle();
+  result |= observe(0, line, TRAIN_HIT);
+  idle(3);
+  result |= read_response(port, id, value);
+  cycle();
+  return result;
+}
+
+static int writeback(int port, uint64_t line, const value_t *value) {
+  uint32_t id = next_id++;
+  int result = writeback_request(port, id, line, value);
+  idle(4);
+  result |= write_ack(port, id);
+  cycle();
+  return result;
+}
+
+// A prefetch that misses and fills
+static int prefetch_fill(uint64_t line, int source, uint32_t mshr) {
+  int result = apf_l2_model_prefetch(line, FILL_L2, source, 2);
+  cycle();
+  result |= apf_l2_model_memory_read(line, read_id(line, mshr), MEM_PREFETCH);
+  idle(3);
+  value_t value = initial(line);
+  result |= apf_l2_model_read_data(read_id(line, mshr), value.word, 0);
+  idle(2);
+  result |= apf_l2_model_feedback(FB_FILL_DONE, line, source, 0, 0);
+  cycle();
+  return result;
+}
+
+// SEED
+static void test_seed(void) {
+  apf_l2_model_reset(SEED);
+  value_t first = initial(0x1234);
+  apf_l2_model_reset(SEED + 1);
+  value_t other = initial(0x1234);
+  apf_l2_model_reset(SEED);
+  value_t again = initial(0x1234);
+  value_t neighbour = initial(0x1235);
+  expect_true(memcmp(&first, &again, sizeof first) == 0, "seed: same seed gives the same line");
+  expect_true(memcmp(&first, &other, sizeof first) != 0, "seed: another seed gives another line");
+  expect_true(memcmp(&first, &neighbour, sizeof first) != 0, "seed: lines differ");
+}
+
+// HIT AND MISS
+static void test_hit_miss(void) {
+  uint64_t line = 0x1000;
+  value_t value = initial(line);
+  value_t wrong = pattern(7);
+
+  start();
+  expect_ok(read_miss(0, line), "miss: read, memory read, fill, response");
+  expect_ok(read_hit(1, line, &value), "hit: response with the line's data");
+  expect_flag(read_hit(0, line, &wrong), "hit: response with other data");
+  expect_ok(apf_l2_model_final_check(), "hit and miss: final check");
+
+  // Responses
+  start();
+  expect_ok(read_request(0, 5, line), "response: request");
+  cycle();
+  expect_flag(read_response(1, 5, &value), "response: on the other port");
+  expect_flag(apf_l2_model_response(0, OP_WRITEBACK, 5, NULL, 0), "response: write ack to a read");
+  start();
+  expect_ok(read_request(0, 5, line), "response: request");
+  expect_flag(read_request(0, 5, line + 1), "response: ID reused on one port");
+  expect_ok(read_request(1, 5, line + 2), "response: same ID on the other port");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "response: request left without a response");
+  start();
+  expect_ok(read_request(0, 6, line), "response: request");
+  cycle();
+  expect_ok(observe(0, line, TRAIN_HIT), "response: observation");
+  expect_ok(read_response(0, 6, &value), "response: first");
+  cycle();
+  expect_flag(read_response(0, 6, &value), "response: second for one request");
+}
+
+// MEMORY CONTRACT
+static void test_memory(void) {
+  uint64_t line = 0x2000;
+  value_t value = initial(line);
+  value_t stale = pattern(3);
+
+  start();
+  expect_ok(read_request(0, 1, line), "memory: read");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 2), MEM_DEMAND), "memory: read request");
+  expect_flag(apf_l2_model_memory_read(line, read_id(line, 3), MEM_DEMAND), "memory: second read of the line");
+  expect_flag(apf_l2_model_memory_read(line + 1, read_id(line, 2), MEM_DEMAND), "memory: read ID reused");
+  expect_flag(apf_l2_model_memory_read(line + 1, read_id(line + 1, 0) ^ (1u << ID_ENTRY_BITS), MEM_DEMAND),
+              "memory: read ID of another bank");
+  expect_flag(apf_l2_model_memory_read(line + 2, read_id(line + 2, 0) | 1u << (ID_ENTRY_BITS + L2_BANK_BITS), MEM_DEMAND),
+              "memory: read ID with bits above bank and entry");
+  expect_flag(apf_l2_model_memory_write(line, read_id(line, 0), value.word), "memory: write while read outstanding");
+  expect_flag(apf_l2_model_read_data(read_id(line, 3) + 7, value.word, 0), "memory: read data with no read");
+  expect_flag(apf_l2_model_read_data(read_id(line, 2), stale.word, 0), "memory: data other than the image");
+
+  // A read after the write's ack gets the write's data
+  start();
+  value_t written = pattern(11);
+  expect_ok(writeback(0, line, &written), "memory: write-back miss installs");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), written.word), "memory: dirty eviction");
+  expect_flag(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "memory: read while write outstanding");
+  expect_flag(apf_l2_model_memory_write(line, read_id(line, 2), written.word), "memory: second write of the line");
+  expect_flag(apf_l2_model_write_ack(read_id(line, 5)), "memory: ack with no write");
+
+  // A read after the write's ack gets the write's data
+  start();
+  expect_ok(writeback(0, line, &written), "memory: write-back miss installs");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), written.word), "memory: dirty eviction");
+  cycle();
+  expect_ok(apf_l2_model_write_ack(read_id(line, 1)), "memory: write ack");
+  expect_ok(read_request(1, 9, line), "memory: read after the ack");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "memory: read request after the ack");
+  idle(2);
+  expect_flag(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "memory: ack'd write not returned");
+  start();
+  expect_ok(writeback(0, line, &written), "memory: write-back miss installs");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), written.word), "memory: dirty eviction");
+  cycle();
+  expect_ok(apf_l2_model_write_ack(read_id(line, 1)), "memory: write ack");
+  expect_ok(read_request(1, 9, line), "memory: read after the ack");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "memory: read request after the ack");
+  idle(2);
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), written.word, 0), "memory: read returns the write");
+  expect_ok(observe(0, line, TRAIN_MISS), "memory: observation");
+  expect_ok(read_response(1, 9, &written), "memory: response with the write");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "memory: final check");
+
+  // Stale data written back
+  start();
+  value_t first = pattern(21);
+  value_t second = pattern(22);
+  expect_ok(writeback(0, line, &first), "memory: first write-back");
+  expect_ok(writeback(1, line, &second), "memory: second write-back after the first's ack");
+  expect_flag(apf_l2_model_memory_write(line, read_id(line, 0), first.word), "memory: eviction of the older write");
+}
+
+// MERGES AND ERRORS
+static void test_merges(void) {
+  uint64_t line = 0x3000;
+  value_t value = initial(line);
+
+  start();
+  expect_ok(read_request(0, 1, line), "merge: read on port 0");
+  cycle();
+  expect_ok(read_request(1, 1, line), "merge: read on port 1, next cycle");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "merge: one memory read");
+  expect_ok(observe(0, line, TRAIN_MISS), "merge: first observed as miss");
+  cycle();
+  expect_ok(observe(0, line, TRAIN_MISS), "merge: second observed as miss");
+  idle(5);
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "merge: fill");
+  cycle();
+  expect_ok(read_response(1, 1, &value), "merge: port 1 answered");
+  cycle();
+  expect_ok(read_response(0, 1, &value), "merge: port 0 answered");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "merge: final check");
+
+  // Memory error
+  start();
+  value_t junk = pattern(99);
+  expect_ok(read_request(0, 1, line), "error: read");
+  expect_ok(read_request(1, 2, line), "error: second read");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "error: memory read");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), junk.word, 1), "error: read data with error");
+  cycle();
+  expect_ok(apf_l2_model_response(0, OP_READ, 1, junk.word, 1), "error: error response");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 1), MEM_DEMAND), "error: the retried read goes out");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 1), value.word, 0), "error: good data");
+  cycle();
+  expect_ok(read_response(1, 2, &value), "error: second read answered with data");
+  expect_ok(read_request(0, 3, line), "error: read after the good fill");
+  cycle();
+  expect_flag(apf_l2_model_response(0, OP_READ, 3, junk.word, 1), "error: error response after the good fill");
+  start();
+  expect_ok(read_request(0, 1, line), "error: read");
+  cycle();
+  expect_flag(apf_l2_model_response(0, OP_READ, 1, junk.word, 1), "error: error response without a memory error");
+}
+
+// WRITE-BACKS AND ORDER
+static void test_writebacks(void) {
+  uint64_t line = 0x4000;
+  value_t old = initial(line);
+  value_t data = pattern(41);
+  value_t newer = pattern(42);
+
+  // Hit, then read
+  start();
+  expect_ok(read_miss(0, line), "write-back hit: line filled");
+  expect_ok(writeback(1, line, &data), "write-back hit");
+  expect_ok(read_hit(0, line, &data), "write-back hit: read returns the write");
+  expect_flag(read_hit(0, line, &old), "write-back hit: read returns the line before the write");
+
+  // Miss, then eviction and refill
+  start();
+  expect_ok(writeback(0, line, &data), "write-back miss");
+  expect_ok(read_hit(1, line, &data), "write-back miss: read returns the write");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "write-back miss: dirty eviction");
+  idle(3);
+  expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "write-back miss: write ack");
+  cycle();
+  expect_ok(read_request(1, 50, line), "write-back miss: read after eviction");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 3), MEM_DEMAND), "write-back miss: refill");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 3), data.word, 0), "write-back miss: refill data");
+  expect_ok(observe(1, line, TRAIN_MISS), "write-back miss: observation");
+  cycle();
+  expect_ok(read_response(1, 50, &data), "write-back miss: read returns the write again");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "write-back miss: final check");
+
+  // Lost dirty data: the line is refilled from memory without a memory write
+  start();
+  expect_ok(writeback(0, line, &data), "lost write: write-back");
+  expect_ok(read_request(1, 51, line), "lost write: read");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "lost write: memory read");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), old.word, 0), "lost write: memory still old");
+  cycle();
+  expect_flag(read_response(1, 51, &old), "lost write: read returns the line before the write");
+
+  // A read and a write-back of one line on the two ports
+  for (int outcome = 0; outcome < 4; outcome++) {
+    start();
+    expect_ok(read_miss(0, line), "order: line filled");
+    expect_ok(read_request(0, 60, line), "order: read on port 0");
+    cycle();
+    expect_ok(writeback_request(1, 61, line, &data), "order: write-back on port 1");
+    idle(2);
+    expect_ok(write_ack(1, 61), "order: write ack");
+    cycle();
+    expect_ok(observe(0, line, TRAIN_HIT), "order: observation");
+    if (outcome == 0) expect_ok(read_response(0, 60, &old), "order: read returns the line before");
+    if (outcome == 1) expect_ok(read_response(0, 60, &data), "order: read returns the line after");
+    value_t mix = mixed(&old, &data);
+    if (outcome == 2) expect_flag(read_response(0, 60, &mix), "order: read returns a mix");
+    if (outcome == 3) expect_flag(read_response(0, 60, &newer), "order: read returns data never written");
+    cycle();
+    if (outcome == 1) expect_flag(read_hit(1, line, &old), "order: later read after seeing the write");
+    if (outcome == 0) expect_ok(read_hit(1, line, &data), "order: later read sees the write");
+    if (outcome == 0) expect_flag(read_hit(1, line, &old), "order: read after the ack returns the line before");
+  }
+
+  // Two write-backs of one line from the two ports
+  start();
+  expect_ok(writeback_request(0, 70, line, &data), "two writes: port 0");
+  expect_ok(writeback_request(1, 71, line, &newer), "two writes: port 1");
+  idle(2);
+  expect_ok(write_ack(1, 71), "two writes: port 1 ack");
+  cycle();
+  expect_ok(write_ack(0, 70), "two writes: port 0 ack");
+  cycle();
+  expect_ok(read_hit(0, line, &data), "two writes: read returns port 0's");
+  expect_flag(read_hit(1, line, &newer), "two writes: later read returns port 1's");
+
+  // Upstream rules of one port
+  start();
+  expect_ok(writeback_request(0, 80, line, &data), "port rules: write-back");
+  expect_flag(read_request(0, 81, line), "port rules: read behind its own write-back");
+  start();
+  expect_ok(read_request(0, 82, line), "port rules: read");
+  expect_flag(writeback_request(0, 83, line, &data), "port rules: write-back behind its own read");
+}
+
+// PREFETCHES AND EVENTS
+static void test_prefetches(void) {
+  uint64_t line = 0x5000;
+  uint64_t victim = same_set(line, 1);
+  uint64_t outside = line + 1;
+
+  // Fill, first use
+  start();
+  expect_ok(prefetch_fill(line, 2, 0), "prefetch: fill");
+  expect_ok(read_request(0, 1, line), "first use: read");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FIRST_USE, line, 2, 0, 0), "first use: event");
+  expect_ok(observe(0, line, TRAIN_PREFETCH_HIT), "first use: prefetch hit observed");
+  value_t value = initial(line);
+  expect_ok(read_response(0, 1, &value), "first use: response");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FIRST_USE, line, 2, 0, 0), "first use: reported twice");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_EVICTED_UNUSED, line, 2, 0, 0), "first use: then evicted unused");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "first use: final check");
+
+  // Observation without event, event without observation
+  start();
+  expect_ok(prefetch_fill(line, 1, 0), "prefetch: fill");
+  expect_ok(read_request(0, 1, line), "prefetch hit: read");
+  cycle();
+  expect_ok(observe(0, line, TRAIN_PREFETCH_HIT), "prefetch hit: observed");
+  expect_ok(read_response(0, 1, &value), "prefetch hit: response");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "prefetch hit: no first use reported");
+  start();
+  expect_ok(prefetch_fill(line, 1, 0), "prefetch: fill");
+  expect_ok(read_request(0, 1, line), "first use: read");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FIRST_USE, line, 1, 0, 0), "first use: event");
+  expect_ok(observe(0, line, TRAIN_HIT), "first use: observed as a plain hit");
+  expect_ok(read_response(0, 1, &value), "first use: response");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "first use: no prefetch-hit observation");
+  start();
+  expect_ok(prefetch_fill(line, 1, 0), "prefetch: fill");
+  expect_flag(apf_l2_model_feedback(FB_FIRST_USE, line, 3, 0, 0), "first use: other source");
+
+  // Victims and evicted unused
+  start();
+  expect_ok(prefetch_fill(victim, 3, 0), "victim: prefetched line filled");
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 0, 1), "victim: second prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 1), MEM_PREFETCH), "victim: memory read");
+  cycle();
+  value = initial(line);
+  expect_ok(apf_l2_model_read_data(read_id(line, 1), value.word, 0), "victim: fill");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: evicted unused");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 0, 1, victim), "victim: fill done names the victim");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "victim: final check");
+  start();
+  expect_ok(prefetch_fill(victim, 3, 0), "victim: prefetched line filled");
+  expect_ok(prefetch_fill(outside, 0, 1), "victim: line of another set filled");
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 0, 1), "victim: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 1), MEM_PREFETCH), "victim: memory read");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 1), value.word, 0), "victim: fill");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 0, 1, outside), "victim: outside the set");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "victim: evicted unused owed for a marked victim");
+  start();
+  expect_ok(prefetch_fill(victim, 3, 0), "victim: prefetched line filled");
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: evicted unused");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: evicted unused twice");
+
+  // Drops and fill dones
+  start();
+  expect_ok(read_miss(0, line), "drop: line present");
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "drop: prefetch of a present line");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 1, victim), "drop: fill done with a victim");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "drop: prefetch");
+  idle(2);
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "drop: fill done");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "drop: second fill done");
+  cycle();
+  expect_ok(apf_l2_model_prefetch(line + 1, FILL_L2, 1, 3), "fill done: prefetch");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line + 1, 2, 0, 0), "fill done: other source");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line + 2, 1, 0, 0), "fill done: no prefetch");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "fill done: prefetch");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "fill done: missing");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "fill done: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "fill done: memory read");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "fill done: before the memory data");
+  start();
+  expect_flag(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "prefetch read without a prefetch");
+
+  // LLC-only prefetch
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_LLC, 2, 0), "LLC: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, 0, MEM_HINT), "LLC: hint");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 2, 1, victim), "LLC: fill done with a victim");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_LLC, 2, 0), "LLC: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, 0, MEM_HINT), "LLC: hint");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 2, 0, 0), "LLC: fill done");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "LLC: final check");
+
+  // One event a cycle, one prefetch a cycle
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "events: prefetch");
+  expect_flag(apf_l2_model_prefetch(line + 1, FILL_L2, 1, 3), "prefetches: two in one cycle");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "events: fill done");
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line + 1, 1, 0, 0), "events: two in one cycle");
+  start();
+  ready_level = 0;
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "ready: prefetch");
+  expect_flag(apf_l2_model_prefetch_ready(0), "ready: prefetch taken while ready is low");
+}
+
+// LATE MERGE
+static void test_late_merge(void) {
+  uint64_t line = 0x6000;
+  value_t value = initial(line);
+
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "late merge: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "late merge: memory read");
+  expect_ok(read_request(1, 7, line), "late merge: demand read");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: event");
+  expect_ok(observe(1, line, TRAIN_PREFETCH_HIT), "late merge: prefetch hit observed");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: reported twice");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "late merge: fill");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "late merge: fill done still owed");
+  expect_ok(read_response(1, 7, &value), "late merge: response");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FIRST_USE, line, 1, 0, 0), "late merge: then first use");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "late merge: final check");
+
+  // With the fill done left out
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "late merge: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "late merge: memory read");
+  expect_ok(read_request(1, 7, line), "late merge: demand read");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: event");
+  expect_ok(observe(1, line, TRAIN_PREFETCH_HIT), "late merge: prefetch hit observed");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "late merge: fill");
+  cycle();
+  expect_ok(read_response(1, 7, &value), "late merge: response");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "late merge: fill done not sent");
+
+  // Before the memory read goes out, and on a dropped prefetch
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "late merge: prefetch");
+  expect_ok(read_request(1, 7, line), "late merge: demand read");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: before the memory read");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "late merge: read sent as demand");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "late merge: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: on a prefetch not yet seen");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "late merge: then dropped");
+  start();
+  expect_flag(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: no prefetch");
+}
+
+// PREFETCH MSHR LIMIT
+static void test_prefetch_limit(void) {
+  start();
+  uint64_t base = 0x7000;
+  int sent = 0;
+  int result = 0;
+  for (uint64_t line = base; sent <= L2_PREFETCH_LIMIT_RESET; line++) {
+    if (line_bank(line) != 0) continue;
+    result |= apf_l2_model_prefetch(line, FILL_L2, 0, 1);
+    cycle();
+    int last = apf_l2_model_memory_read(line, read_id(line, (uint32_t)sent), MEM_PREFETCH);
+    if (sent < L2_PREFETCH_LIMIT_RESET) result |= last;
+    if (sent == L2_PREFETCH_LIMIT_RESET) expect_flag(last, "limit: one prefetch read past the limit");
+    sent++;
+    if (sent == L2_MSHRS) break;
+  }
+  expect_ok(result, "limit: prefetch reads up to the limit");
+}
+
+// ENGINE RESET
+static void test_engine_reset(void) {
+  uint64_t line = 0x8000;
+  value_t value = initial(line);
+
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "engine reset: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "engine reset: memory read");
+  apf_l2_model_engine_reset();
+  ready_level = 0;
+  cycle();
+  idle(3);
+  expect_flag(apf_l2_model_prefetch_ready(1), "engine reset: ready high while an older prefetch reads memory");
+
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "engine reset: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "engine reset: memory read");
+  apf_l2_model_engine_reset();
+  ready_level = 0;
+  cycle();
+  expect_flag(apf_l2_model_prefetch(line + 1, FILL_L2, 1, 2), "engine reset: prefetch taken before ready");
+  idle(3);
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "engine reset: fill");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "engine reset: older fill done sent");
+
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "engine reset: prefetch");
+  expect_ok(apf_l2_model_prefetch_ready(1), "engine reset: ready");
+  apf_l2_model_end_cycle();
+  expect_ok(apf_l2_model_prefetch(line + 1, FILL_L2, 1, 2), "engine reset: second prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "engine reset: memory read");
+  apf_l2_model_engine_reset();
+  ready_level = 0;
+  cycle();
+  idle(3);
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "engine reset: fill");
+  idle(4);
+  ready_level = 1;
+  cycle();
+  expect_flag(apf_l2_model_memory_read(line + 1, read_id(line + 1, 1), MEM_PREFETCH),
+              "engine reset: older prefetch read after ready rose");
+  value = initial(line + 1);
+  expect_ok(apf_l2_model_read_data(read_id(line + 1, 1), value.word, 0), "engine reset: its data");
+  expect_ok(apf_l2_model_prefetch(line + 2, FILL_L2, 1, 2), "engine reset: new prefetch");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line + 2, 1, 0, 0), "engine reset: new prefetch's fill done");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "engine reset: final check");
+}
+
+// FLUSH
+static void test_flush(void) {
+  uint64_t line = 0x9000;
+  value_t data = pattern(91);
+
+  start();
+  expect_ok(writeback(0, line, &data), "flush: dirty line");
+  expect_ok(prefetch_fill(line + 1, 2, 0), "flush: prefetched line");
+  l2_flush_start();
+  cycle();
+  expect_flag(read_request(0, 3, line), "flush: request taken while busy");
+  expect_flag(apf_l2_model_prefetch(line + 2, FILL_L2, 0, 0), "flush: prefetch taken while busy");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line + 2, 0, 0, 0), "flush: dropped prefetch's fill done");
+  cycle();
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "flush: dirty line written");
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, line + 1, 2, 0, 0), "flush: prefetched line invalidated");
+  cycle();
+  expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "flush: write ack");
+  cycle();
+  lm.failed_now = 0;
+  l2_flush_end();
+  expect_ok(lm.failed_now, "flush: memory holds every write");
+  cycle();
+  expect_ok(observe(0, line, TRAIN_HIT), "flush: observation of the read taken while busy");
+  expect_ok(read_response(0, 3, &data), "flush: response to the read taken while busy");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "flush: final check");
+
+  start();
+  expect_ok(writeback(0, line, &data), "flush: dirty line");
+  expect_ok(prefetch_fill(line + 1, 2, 0), "flush: prefetched line");
+  l2_flush_start();
+  idle(4);
+  lm.failed_now = 0;
+  l2_flush_end();
+  expect_flag(lm.failed_now, "flush: dirty line not written");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "flush: prefetched line without evicted unused");
+}
+
+// SWEEP AFTER RESET
+static void test_sweep(void) {
+  apf_l2_model_reset(SEED);
+  ready_level = 1;
+  idle(L2_SWEEP_CYCLES - 1);
+  expect_flag(read_request(0, 1, 0x10), "sweep: request in the last sweep cycle");
+  apf_l2_model_reset(SEED);
+  idle(L2_SWEEP_CYCLES);
+  expect_ok(read_request(0, 1, 0x10), "sweep: request after the sweep");
+}
+
+int main(void) {
+  test_seed();
+  test_hit_miss();
+  test_memory();
+  test_merges();
+  test_writebacks();
+  test_prefetches();
+  test_late_merge();
+  test_prefetch_limit();
+  test_engine_reset();
+  test_flush();
+  test_sweep();
+  printf("l2 model self-test: %d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
