@@ -20,6 +20,11 @@ void l2_fail(const char *format, ...) {
   lm.failed_now = 1;
 }
 
+void handshake_start(void) {
+  lm.failed_now = 0;
+  lm.last_handshake = lm.cycle;
+}
+
 const char *apf_l2_model_last_error(void) { return lm.error; }
 
 int apf_l2_model_errors(void) { return lm.errors; }
@@ -76,6 +81,11 @@ void data_load(line_data_t *data, const uint32_t *words) {
   memcpy(data->word, words, sizeof data->word);
 }
 
+void line_left(line_state_t *state) {
+  state->installed = NEVER;
+  state->left = lm.cycle;
+}
+
 // LINE TABLE
 static uint32_t line_hash(uint64_t line) { return (uint32_t)mix(line); }
 
@@ -115,6 +125,7 @@ line_state_t *line_state(uint64_t line) {
   memset(state, 0, sizeof *state);
   state->line = line;
   state->installed = NEVER;
+  state->left = NEVER;
   state->marked = -1;
   line_initial(line, &state->image);
   versions_reset(state, &state->image);
@@ -162,6 +173,7 @@ void apf_l2_model_l2_reset(void) {
     versions_reset(state, &image);
     state->last_fill_error = 0;
     state->installed = NEVER;
+    state->left = NEVER;
     state->marked = -1;
     state->victim_events = 0;
     state->evicted_unreported = 0;

@@ -87,9 +87,25 @@ void versions_prune(line_state_t *state, uint64_t oldest_read) {
   state->version_count = kept;
 }
 
-int versions_current(const line_state_t *state) {
-  int current = 0;
-  for (int v = 0; v < state->version_count; v++)
-    if (state->versions[v].superseded == NEVER) current++;
-  return current;
+
+// At the end of a flush every write-back taken before it is in place, so
+// memory must hold one of the last of them
+int versions_settled(line_state_t *state, const line_data_t *data, uint64_t flush_start) {
+  for (int w = 0; w < state->version_count; w++) {
+    const version_t *write = &state->versions[w];
+    if (!write->pending || write->taken >= flush_start) continue;
+    for (int v = 0; v < state->version_count; v++) {
+      version_t *other = &state->versions[v];
+      if (v != w && other->visible < write->taken) other->superseded = earlier(other->superseded, lm.cycle);
+    }
+  }
+
+  int found = -1;
+  for (int v = 0; v < state->version_count && found < 0; v++) {
+    const version_t *write = &state->versions[v];
+    if (write->superseded == NEVER && write->taken < flush_start && data_equal(&write->data, data)) found = v;
+  }
+  if (found < 0) return 1;
+  make_visible(state, found, lm.cycle + 1);
+  return 0;
 }

@@ -33,10 +33,11 @@ void engine_reset_state(void) {
 
 // PREFETCH PORT
 int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
-  lm.failed_now = 0;
+  handshake_start();
   line &= LINE_MASK;
   (void)conf;
   intake_closed("prefetch");
+  if (lm.engine_in_reset) l2_fail("prefetch of line 0x%llx taken while the engine is in reset", (unsigned long long)line);
   if (lm.stale_waiting)
     l2_fail("prefetch of line 0x%llx taken before the prefetches older than the engine reset finished",
             (unsigned long long)line);
@@ -103,7 +104,6 @@ void apf_l2_model_engine_reset(void) {
     prefetch->stale = 1;
     lm.stale_waiting++;
   }
-  lm.pairing_count = 0;
 }
 
 int apf_l2_model_prefetch_ready(int ready) {
@@ -164,7 +164,7 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
     if (victim->installed == NEVER && !victim->evicted_unreported)
       l2_fail("fill done of line 0x%llx names victim 0x%llx, which the L2 does not hold", (unsigned long long)line,
               (unsigned long long)victim_line);
-    victim->installed = NEVER;
+    line_left(victim);
     victim->evicted_unreported = 0;
     if (victim->marked >= 0) victim->victim_events++;
   }
@@ -212,7 +212,7 @@ static void mark_event(int kind, uint64_t line, int source) {
     pairing_add(line, 1);
   } else {
     // The fill that evicted the line may report it as its victim later
-    state->installed = NEVER;
+    line_left(state);
     if (state->victim_events)
       state->victim_events--;
     else
@@ -223,7 +223,7 @@ static void mark_event(int kind, uint64_t line, int source) {
 }
 
 int apf_l2_model_feedback(int kind, uint64_t line, int source, int victim_valid, uint64_t victim_line) {
-  lm.failed_now = 0;
+  handshake_start();
   line &= LINE_MASK;
   if (lm.event_cycle == lm.cycle) l2_fail("second feedback event in one cycle");
   lm.event_cycle = lm.cycle;
@@ -265,7 +265,7 @@ void pairing_add(uint64_t line, int is_event) {
 }
 
 int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page) {
-  lm.failed_now = 0;
+  handshake_start();
   if (lm.train_cycle != lm.cycle) lm.train_lanes = 0;
   lm.train_cycle = lm.cycle;
   if (lane < 0 || lane > 1 || (lm.train_lanes & (1 << lane)))
@@ -286,9 +286,13 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
   lm.observations++;
 
   switch (kind) {
-    case TRAIN_HIT:
+    case TRAIN_HIT: {
+      const line_state_t *state = line_state((addr >> 6) & LINE_MASK);
+      if (state->installed == NEVER && (state->left == NEVER || lm.cycle - state->left > OBSERVATION_SLACK_CYCLES))
+        l2_fail("hit observed on line 0x%llx, which the L2 does not hold", (unsigned long long)(addr >> 6));
       counter_add(CNT_READ_HITS);
       break;
+    }
     case TRAIN_MISS:
       counter_add(CNT_READ_MISSES);
       break;

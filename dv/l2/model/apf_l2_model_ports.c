@@ -3,11 +3,6 @@
 #include "apf_l2_model_state.h"
 
 // HELPERS
-static int call_start(void) {
-  lm.failed_now = 0;
-  return 0;
-}
-
 static int call_result(void) { return lm.failed_now; }
 
 int intake_closed(const char *what) {
@@ -76,7 +71,7 @@ void counter_add(int slot) {
 // UPSTREAM REQUESTS
 int apf_l2_model_request(int port, int op, uint32_t id, uint64_t addr, uint64_t pc, int large_page,
                          const uint32_t *data) {
-  call_start();
+  handshake_start();
   uint64_t line = (addr >> 6) & LINE_MASK;
   if (port < 0 || port > 1 || (op != OP_READ && op != OP_WRITEBACK)) {
     l2_fail("request with port %d and op %d", port, op);
@@ -125,7 +120,7 @@ int apf_l2_model_request(int port, int op, uint32_t id, uint64_t addr, uint64_t 
 
 // UPSTREAM RESPONSES
 int apf_l2_model_response(int port, int op, uint32_t id, const uint32_t *data, int error) {
-  call_start();
+  handshake_start();
   int index = request_find(port, id);
   if (index < 0) {
     l2_fail("port %d: response with ID 0x%x and no request", port, id);
@@ -176,7 +171,7 @@ static void check_prefetch_limit(uint32_t bank) {
 }
 
 int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
-  call_start();
+  handshake_start();
   line &= LINE_MASK;
   if (kind == MEM_HINT) {
     prefetch_for_memory_read(line, kind);
@@ -206,7 +201,7 @@ int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
 }
 
 int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) {
-  call_start();
+  handshake_start();
   line &= LINE_MASK;
   check_id("write", id, line, L2_WB_ENTRIES);
   if (memory_write_find(id) >= 0) l2_fail("memory write ID 0x%x already outstanding", id);
@@ -221,7 +216,7 @@ int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) 
   if (version_observe(state, &value, lm.cycle))
     l2_fail("memory write of line 0x%llx with data that is not its latest write-back", (unsigned long long)line);
   state->image = value;
-  state->installed = NEVER;
+  line_left(state);
   versions_prune(state, oldest_read(line));
 
   lm.writes = grow(lm.writes, &lm.write_capacity, lm.write_count, sizeof *lm.writes);
@@ -235,7 +230,7 @@ int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) 
 
 // MEMORY RESPONSES
 int apf_l2_model_read_data(uint32_t id, const uint32_t *data, int error) {
-  call_start();
+  handshake_start();
   int index = memory_read_find(id);
   if (index < 0) {
     l2_fail("memory read data with ID 0x%x and no read", id);
@@ -263,7 +258,7 @@ int apf_l2_model_read_data(uint32_t id, const uint32_t *data, int error) {
 }
 
 int apf_l2_model_write_ack(uint32_t id) {
-  call_start();
+  handshake_start();
   int index = memory_write_find(id);
   if (index < 0) {
     l2_fail("write ack with ID 0x%x and no write", id);

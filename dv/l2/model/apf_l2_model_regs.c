@@ -7,9 +7,9 @@
 static void flush_done(void) {
   for (int n = 0; n < lm.line_count; n++) {
     line_state_t *state = &lm.lines[n];
-    if (version_observe(state, &state->image, lm.flush_start))
+    if (versions_settled(state, &state->image, lm.flush_start))
       l2_fail("flush ended with memory holding stale data of line 0x%llx", (unsigned long long)state->line);
-    state->installed = NEVER;
+    line_left(state);
   }
   if (lm.read_count > 0) l2_fail("flush ended with %d memory reads outstanding", lm.read_count);
   if (lm.write_count > 0) l2_fail("flush ended with %d memory writes outstanding", lm.write_count);

@@ -46,6 +46,11 @@ _Static_assert((1 << L2_WB_BITS) == L2_WB_ENTRIES, "write-back entries");
 #define NEVER UINT64_MAX
 #define ERROR_TEXT 512
 
+// MODEL CHOICES
+// Bounds on timing that the model does not follow cycle by cycle
+#define OBSERVATION_SLACK_CYCLES 64  // a hit observed this long after an eviction was seen
+#define QUIET_CYCLES 32              // counters are exact after this many cycles without a handshake
+
 // PORT CODES
 enum { OP_READ, OP_WRITEBACK };
 enum { MEM_DEMAND, MEM_PREFETCH, MEM_HINT };
@@ -84,6 +89,7 @@ typedef struct {
   line_data_t image;    // what memory holds
   int last_fill_error;  // the last memory read data of the line carried an error
   uint64_t installed;   // last fill or write-back install seen, NEVER when absent
+  uint64_t left;        // last eviction seen
   int marked;           // index of the prefetch that marks the line, or -1
   int victim_events;    // evicted-unused events owed for the line as a victim
   int evicted_unreported;  // evicted unused came before the fill that names the line as victim
@@ -164,6 +170,7 @@ typedef struct {
   int errors;
   char error[ERROR_TEXT];
   int failed_now;
+  uint64_t last_handshake;
 
   // lines
   line_state_t *lines;
@@ -215,9 +222,11 @@ extern l2_model_t lm;
 
 // SHARED HELPERS
 void l2_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
+void handshake_start(void);
 void *grow(void *array, int *capacity, int count, size_t size);
 line_state_t *line_state(uint64_t line);
 line_state_t *line_find(uint64_t line);
+void line_left(line_state_t *state);
 uint32_t line_bank(uint64_t line);
 uint32_t line_set(uint64_t line);
 void line_initial(uint64_t line, line_data_t *data);
@@ -238,7 +247,7 @@ void version_write(line_state_t *state, int port, const line_data_t *data);
 int version_acknowledge(line_state_t *state, int port, uint64_t taken);
 int version_observe(line_state_t *state, const line_data_t *data, uint64_t order_after);
 void versions_prune(line_state_t *state, uint64_t oldest_read);
-int versions_current(const line_state_t *state);
+int versions_settled(line_state_t *state, const line_data_t *data, uint64_t flush_start);
 
 // PORTS
 void counter_add(int slot);

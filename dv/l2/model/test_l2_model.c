@@ -188,6 +188,10 @@ static void test_hit_miss(void) {
   expect_ok(read_hit(1, line, &value), "hit: response with the line's data");
   expect_flag(read_hit(0, line, &wrong), "hit: response with other data");
   expect_ok(apf_l2_model_final_check(), "hit and miss: final check");
+  expect_ok(read_request(0, 40, line + 1), "hit: read of a line never filled");
+  cycle();
+  expect_flag(observe(0, line + 1, TRAIN_HIT), "hit: observed on a line never filled");
+  expect_flag(observe(1, line + 2, TRAIN_MISS), "observation: of no read");
 
   // Responses
   start();
@@ -204,7 +208,7 @@ static void test_hit_miss(void) {
   start();
   expect_ok(read_request(0, 6, line), "response: request");
   cycle();
-  expect_ok(observe(0, line, TRAIN_HIT), "response: observation");
+  expect_ok(observe(0, line, TRAIN_MISS), "response: observation");
   expect_ok(read_response(0, 6, &value), "response: first");
   cycle();
   expect_flag(read_response(0, 6, &value), "response: second for one request");
@@ -235,7 +239,7 @@ static void test_memory(void) {
   expect_ok(writeback(0, line, &written), "memory: write-back miss installs");
   expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), written.word), "memory: dirty eviction");
   expect_flag(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "memory: read while write outstanding");
-  expect_flag(apf_l2_model_memory_write(line, read_id(line, 2), written.word), "memory: second write of the line");
+  expect_flag(apf_l2_model_memory_write(line, read_id(line, 0), written.word), "memory: second write of the line");
   expect_flag(apf_l2_model_write_ack(read_id(line, 5)), "memory: ack with no write");
 
   // A read after the write's ack gets the write's data
@@ -400,6 +404,57 @@ static void test_writebacks(void) {
   start();
   expect_ok(read_request(0, 82, line), "port rules: read");
   expect_flag(writeback_request(0, 83, line, &data), "port rules: write-back behind its own read");
+}
+
+// RETRIES
+static void test_retries(void) {
+  uint64_t line = 0xA000;
+  value_t old = initial(line);
+  value_t data = pattern(51);
+
+  // A read that meets the line's write-back entry waits for the write ack
+  start();
+  expect_ok(writeback(0, line, &data), "retry: dirty line");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), data.word), "retry: dirty eviction");
+  expect_ok(read_request(1, 1, line), "retry: read meets the write-back entry");
+  cycle();
+  expect_ok(observe(0, line, TRAIN_MISS), "retry: observed once, at its first lookup");
+  expect_flag(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "retry: memory read before the ack");
+  start();
+  expect_ok(writeback(0, line, &data), "retry: dirty line");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), data.word), "retry: dirty eviction");
+  expect_ok(read_request(1, 1, line), "retry: read meets the write-back entry");
+  cycle();
+  expect_ok(observe(0, line, TRAIN_MISS), "retry: observed once, at its first lookup");
+  idle(10);
+  expect_ok(apf_l2_model_write_ack(read_id(line, 1)), "retry: write ack");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "retry: memory read after the ack");
+  idle(3);
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), data.word, 0), "retry: fill");
+  cycle();
+  expect_ok(read_response(1, 1, &data), "retry: read returns the write-back");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "retry: final check");
+
+  // A write-back that meets a filling MSHR installs after the fill
+  for (int outcome = 0; outcome < 2; outcome++) {
+    start();
+    expect_ok(read_request(0, 2, line), "retry: read misses");
+    expect_ok(apf_l2_model_memory_read(line, read_id(line, 1), MEM_DEMAND), "retry: memory read");
+    cycle();
+    expect_ok(observe(0, line, TRAIN_MISS), "retry: observation");
+    expect_ok(writeback_request(1, 3, line, &data), "retry: write-back meets the MSHR");
+    idle(5);
+    expect_ok(apf_l2_model_read_data(read_id(line, 1), old.word, 0), "retry: fill");
+    cycle();
+    expect_ok(read_response(0, 2, &old), "retry: read returns the fill");
+    idle(2);
+    expect_ok(write_ack(1, 3), "retry: write ack after the install");
+    cycle();
+    if (outcome == 0) expect_ok(read_hit(0, line, &data), "retry: read after the ack returns the write-back");
+    if (outcome == 1) expect_flag(read_hit(0, line, &old), "retry: read after the ack returns the fill");
+  }
 }
 
 // PREFETCHES AND EVENTS
@@ -709,6 +764,24 @@ static void test_flush(void) {
   expect_flag(lm.failed_now, "flush: dirty line not written");
   cycle();
   expect_flag(apf_l2_model_final_check(), "flush: prefetched line without evicted unused");
+
+  // A write-back still waiting when the flush starts is written by the flush
+  for (int outcome = 0; outcome < 2; outcome++) {
+    start();
+    expect_ok(read_miss(0, line), "flush: line filled");
+    expect_ok(writeback_request(1, 4, line, &data), "flush: write-back waiting");
+    cycle();
+    l2_flush_start();
+    idle(3);
+    if (outcome == 0) expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "flush: write");
+    cycle();
+    if (outcome == 0) expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "flush: write ack");
+    cycle();
+    lm.failed_now = 0;
+    l2_flush_end();
+    if (outcome == 0) expect_ok(lm.failed_now, "flush: waiting write-back in memory");
+    if (outcome == 1) expect_flag(lm.failed_now, "flush: waiting write-back left out of memory");
+  }
 }
 
 // SWEEP AFTER RESET
@@ -729,6 +802,7 @@ int main(void) {
   test_merges();
   test_writebacks();
   test_prefetches();
+  test_retries();
   test_late_merge();
   test_prefetch_limit();
   test_engine_reset();
