@@ -176,7 +176,6 @@ void apf_l2_model_l2_reset(void) {
     state->left = NEVER;
     state->marked = -1;
     state->victim_events = 0;
-    state->evicted_unreported = 0;
   }
   port_state_reset();
 }

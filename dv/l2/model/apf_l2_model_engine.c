@@ -6,7 +6,7 @@
 static const char *const kind_names[] = {"fill done", "late merge", "first use", "evicted unused"};
 
 static int owes_fill_done(const prefetch_t *prefetch) {
-  return prefetch->state == PF_TAKEN || prefetch->state == PF_MSHR || prefetch->state == PF_HINT;
+  return prefetch->state == PF_TAKEN || prefetch->state == PF_MSHR;
 }
 
 // Oldest prefetch of the line in the given state, counting only fresh ones when asked
@@ -69,13 +69,16 @@ int prefetch_for_memory_read(uint64_t line, int kind) {
       lm.prefetches[index].state = PF_MSHR;
       return index;
     case MEM_HINT:
-      index = prefetch_find(line, FILL_LLC, PF_TAKEN, 0);
-      if (index < 0) {
-        l2_fail("LLC hint of line 0x%llx with no LLC-only prefetch waiting for it", (unsigned long long)line);
-        return -1;
+      // The hint leaves its register after the fill done, or never when the register was full
+      for (index = 0; index < lm.prefetch_count; index++) {
+        prefetch_t *prefetch = &lm.prefetches[index];
+        if (prefetch->line == line && prefetch->fill == FILL_LLC && !prefetch->hinted) {
+          prefetch->hinted = 1;
+          return index;
+        }
       }
-      lm.prefetches[index].state = PF_HINT;
-      return index;
+      l2_fail("LLC hint of line 0x%llx with no LLC-only prefetch that could send it", (unsigned long long)line);
+      return -1;
     default:
       // A prefetch MSHR that a demand joined before its read went out
       index = prefetch_find(line, FILL_L2, PF_TAKEN, 0);
@@ -129,7 +132,6 @@ int apf_l2_model_prefetch_ready(int ready) {
 // FEEDBACK EVENTS
 static void fill_done(uint64_t line, int source, int victim_valid, uint64_t victim_line) {
   int index = prefetch_find(line, -1, PF_MSHR, 1);
-  if (index < 0) index = prefetch_find(line, -1, PF_HINT, 1);
   if (index < 0) index = prefetch_find(line, -1, PF_TAKEN, 1);
   if (index < 0) {
     int stale = 0;
@@ -161,11 +163,10 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
       l2_fail("fill done of line 0x%llx names victim 0x%llx outside its set", (unsigned long long)line,
               (unsigned long long)victim_line);
     line_state_t *victim = line_state(victim_line);
-    if (victim->installed == NEVER && !victim->evicted_unreported)
+    if (victim->installed == NEVER)
       l2_fail("fill done of line 0x%llx names victim 0x%llx, which the L2 does not hold", (unsigned long long)line,
               (unsigned long long)victim_line);
     line_left(victim);
-    victim->evicted_unreported = 0;
     if (victim->marked >= 0) victim->victim_events++;
   }
 
@@ -194,7 +195,7 @@ static void late_merge(uint64_t line, int source) {
             prefetch->source);
   prefetch->late_merged = 1;
   counter_add(CNT_LATE_MERGES);
-  pairing_add(line, 1);
+  pairing_add(line, 1, -1);
 }
 
 static void mark_event(int kind, uint64_t line, int source) {
@@ -207,16 +208,13 @@ static void mark_event(int kind, uint64_t line, int source) {
   if (source != prefetch->source)
     l2_fail("%s of line 0x%llx with source %d, stored with %d", kind_names[kind], (unsigned long long)line, source,
             prefetch->source);
+  prefetch->outcome = kind;
   if (kind == FB_FIRST_USE) {
     if (state->victim_events) l2_fail("first use of line 0x%llx after it was a victim", (unsigned long long)line);
-    pairing_add(line, 1);
+    pairing_add(line, 1, -1);
   } else {
-    // The fill that evicted the line may report it as its victim later
     line_left(state);
-    if (state->victim_events)
-      state->victim_events--;
-    else
-      state->evicted_unreported = 1;
+    if (state->victim_events) state->victim_events--;
   }
   prefetch->state = PF_FINISHED;
   state->marked = -1;
@@ -250,7 +248,7 @@ int apf_l2_model_feedback(int kind, uint64_t line, int source, int victim_valid,
 // TRAINING OBSERVATIONS
 // A late merge or first use and the prefetch-hit observation of the same
 // demand leave by different queues, so either can come first.
-void pairing_add(uint64_t line, int is_event) {
+void pairing_add(uint64_t line, int is_event, int prefetch) {
   for (int p = 0; p < lm.pairing_count; p++) {
     if (lm.pairings[p].line == line && lm.pairings[p].is_event != is_event) {
       lm.pairings[p] = lm.pairings[--lm.pairing_count];
@@ -262,6 +260,7 @@ void pairing_add(uint64_t line, int is_event) {
   pairing->line = line;
   pairing->cycle = lm.cycle;
   pairing->is_event = is_event;
+  pairing->prefetch = prefetch;
 }
 
 int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page) {
@@ -296,9 +295,18 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
     case TRAIN_MISS:
       counter_add(CNT_READ_MISSES);
       break;
-    case TRAIN_PREFETCH_HIT:
-      pairing_add((addr >> 6) & LINE_MASK, 0);
+    case TRAIN_PREFETCH_HIT: {
+      // A read that retries on a filling prefetch MSHR is observed as a
+      // prefetch hit, and its first use comes when it issues again
+      uint64_t line = (addr >> 6) & LINE_MASK;
+      int prefetch = prefetch_find(line, FILL_L2, PF_MARKED, 0);
+      for (int p = 0; p < lm.prefetch_count && prefetch < 0; p++) {
+        const prefetch_t *filling = &lm.prefetches[p];
+        if (filling->line == line && filling->state == PF_MSHR && !filling->late_merged) prefetch = p;
+      }
+      pairing_add(line, 0, prefetch);
       break;
+    }
     default:
       l2_fail("training lane %d with kind %d", lane, kind);
   }
@@ -338,12 +346,16 @@ int engine_final_check(void) {
   // Events without their observation are allowed only as far as observations were dropped
   int events = 0;
   for (int p = 0; p < lm.pairing_count; p++) {
-    if (!lm.pairings[p].is_event) {
-      l2_fail("prefetch hit observed on line 0x%llx with no late merge or first use",
-              (unsigned long long)lm.pairings[p].line);
-      break;
+    const pairing_t *pairing = &lm.pairings[p];
+    if (pairing->is_event) {
+      events++;
+      continue;
     }
-    events++;
+    // The retried read found the line evicted or the fill failed, so no event follows
+    const prefetch_t *filling = pairing->prefetch >= 0 ? &lm.prefetches[pairing->prefetch] : NULL;
+    if (filling != NULL && (filling->data_error || filling->outcome == FB_EVICTED_UNUSED)) continue;
+    l2_fail("prefetch hit observed on line 0x%llx with no late merge or first use", (unsigned long long)pairing->line);
+    break;
   }
   if (events > lm.unobserved_count)
     l2_fail("%d late merges or first uses without a prefetch-hit observation, %d observations missing", events,

@@ -113,6 +113,8 @@ int apf_l2_model_request(int port, int op, uint32_t id, uint64_t addr, uint64_t 
     line_data_t value;
     data_load(&value, data);
     version_write(state, port, &value);
+    // The install's write ack can wait behind a later fill that evicts it
+    state->installed = lm.cycle;
     counter_add(CNT_WRITEBACKS);
   }
   return call_result();
@@ -142,7 +144,6 @@ int apf_l2_model_response(int port, int op, uint32_t id, const uint32_t *data, i
       l2_fail("port %d: read ID 0x%x of line 0x%llx returned data that no write-back order allows", port, id,
               (unsigned long long)request.line);
   } else {
-    if (error) l2_fail("port %d: write ack with error, ID 0x%x", port, id);
     if (version_acknowledge(state, port, request.taken))
       l2_fail("port %d: write ack ID 0x%x of line 0x%llx has no write", port, id, (unsigned long long)request.line);
     state->installed = lm.cycle;
@@ -160,20 +161,24 @@ static void check_id(const char *channel, uint32_t id, uint64_t line, uint32_t e
             (unsigned long long)line, line_bank(line));
 }
 
+// A lowered limit leaves the MSHRs that prefetches already hold
 static void check_prefetch_limit(uint32_t bank) {
   uint32_t held = 0;
+  uint32_t limit = 0;
   for (int r = 0; r < lm.read_count; r++) {
     const memory_read_t *read = &lm.reads[r];
-    if (read->prefetch >= 0 && !lm.prefetches[read->prefetch].late_merged && line_bank(read->line) == bank) held++;
+    if (read->prefetch < 0 || lm.prefetches[read->prefetch].late_merged || line_bank(read->line) != bank) continue;
+    held++;
+    if (read->limit > limit) limit = read->limit;
   }
-  if (held > lm.prefetch_limit)
-    l2_fail("bank %u has %u prefetch reads outstanding, limit %u", bank, held, lm.prefetch_limit);
+  if (held > limit) l2_fail("bank %u has %u prefetch reads outstanding, limit %u", bank, held, limit);
 }
 
 int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
   handshake_start();
   line &= LINE_MASK;
   if (kind == MEM_HINT) {
+    if (id != 0) l2_fail("LLC hint of line 0x%llx with ID 0x%x", (unsigned long long)line, id);
     prefetch_for_memory_read(line, kind);
     return call_result();
   }
@@ -196,6 +201,7 @@ int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
   read->kind = kind;
   read->sent = lm.cycle;
   read->prefetch = prefetch_for_memory_read(line, kind);
+  read->limit = lm.prefetch_limit;
   if (kind == MEM_PREFETCH) check_prefetch_limit(line_bank(line));
   return call_result();
 }

@@ -62,7 +62,6 @@ enum { FILL_L2, FILL_LLC };
 enum {
   PF_TAKEN,     // in the queue or the pipe, or holding an MSHR whose read is not seen yet
   PF_MSHR,      // its memory read was sent
-  PF_HINT,      // LLC-only, its hint was sent
   PF_MARKED,    // filled, the line holds the prefetch mark
   PF_FINISHED,  // fill done sent without a mark left, or the mark was used or evicted
 };
@@ -92,7 +91,6 @@ typedef struct {
   uint64_t left;        // last eviction seen
   int marked;           // index of the prefetch that marks the line, or -1
   int victim_events;    // evicted-unused events owed for the line as a victim
-  int evicted_unreported;  // evicted unused came before the fill that names the line as victim
 } line_state_t;
 
 typedef struct {
@@ -121,6 +119,7 @@ typedef struct {
   int kind;
   uint64_t sent;
   int prefetch;  // index of the prefetch that the read serves, or -1
+  uint32_t limit;  // prefetch MSHR limit when it was sent
 } memory_read_t;
 
 typedef struct {
@@ -138,6 +137,8 @@ typedef struct {
   int data_returned;
   int data_error;
   int stale;  // taken before an engine reset, so its fill done is discarded
+  int hinted;
+  int outcome;  // first use or evicted unused once the mark is gone
   uint64_t taken;
 } prefetch_t;
 
@@ -146,6 +147,7 @@ typedef struct {
   uint64_t line;
   uint64_t cycle;
   int is_event;
+  int prefetch;  // for an observation, a prefetch of the line that was filling or marked
 } pairing_t;
 
 // COUNTERS
@@ -258,7 +260,7 @@ int ports_final_check(void);
 void engine_reset_state(void);
 int prefetch_for_memory_read(uint64_t line, int kind);
 void prefetch_data_returned(int index, int error);
-void pairing_add(uint64_t line, int is_event);
+void pairing_add(uint64_t line, int is_event, int prefetch);
 int engine_final_check(void);
 void engine_flush_done(void);
 void engine_end_cycle(void);

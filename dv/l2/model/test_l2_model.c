@@ -511,11 +511,22 @@ static void test_prefetches(void) {
   value = initial(line);
   expect_ok(apf_l2_model_read_data(read_id(line, 1), value.word, 0), "victim: fill");
   cycle();
-  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: evicted unused");
-  cycle();
   expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 0, 1, victim), "victim: fill done names the victim");
   cycle();
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: then evicted unused");
+  cycle();
   expect_ok(apf_l2_model_final_check(), "victim: final check");
+  start();
+  expect_ok(prefetch_fill(victim, 3, 0), "victim: prefetched line filled");
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 0, 1), "victim: second prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 1), MEM_PREFETCH), "victim: memory read");
+  cycle();
+  expect_ok(apf_l2_model_read_data(read_id(line, 1), value.word, 0), "victim: fill");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: evicted unused first");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 0, 1, victim), "victim: fill done after its evicted unused");
   start();
   expect_ok(prefetch_fill(victim, 3, 0), "victim: prefetched line filled");
   expect_ok(prefetch_fill(outside, 0, 1), "victim: line of another set filled");
@@ -569,6 +580,22 @@ static void test_prefetches(void) {
   start();
   expect_ok(apf_l2_model_prefetch(line, FILL_LLC, 2, 0), "LLC: prefetch");
   cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 2, 0, 0), "LLC: fill done");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, 0, MEM_HINT), "LLC: hint after the fill done");
+  cycle();
+  expect_flag(apf_l2_model_memory_read(line, 0, MEM_HINT), "LLC: second hint");
+  expect_flag(apf_l2_model_memory_read(line + 1, 0, MEM_HINT), "LLC: hint without a prefetch");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_LLC, 2, 0), "LLC: prefetch");
+  cycle();
+  expect_flag(apf_l2_model_memory_read(line, 5, MEM_HINT), "LLC: hint with an ID");
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 2, 0, 0), "LLC: fill done, hint register full");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "LLC: final check without the hint");
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_LLC, 2, 0), "LLC: prefetch");
+  cycle();
   expect_ok(apf_l2_model_memory_read(line, 0, MEM_HINT), "LLC: hint");
   cycle();
   expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 2, 1, victim), "LLC: fill done with a victim");
@@ -618,6 +645,27 @@ static void test_late_merge(void) {
   expect_flag(apf_l2_model_feedback(FB_FIRST_USE, line, 1, 0, 0), "late merge: then first use");
   cycle();
   expect_ok(apf_l2_model_final_check(), "late merge: final check");
+
+  // A read that meets the prefetch MSHR while it fills retries and then hits
+  for (int outcome = 0; outcome < 3; outcome++) {
+    start();
+    expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "filling: prefetch");
+    cycle();
+    expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "filling: memory read");
+    idle(2);
+    expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, outcome == 1), "filling: read data");
+    expect_ok(read_request(1, 8, line), "filling: demand read meets the filling MSHR");
+    cycle();
+    expect_ok(observe(1, line, TRAIN_PREFETCH_HIT), "filling: observed as prefetch hit");
+    expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "filling: fill done");
+    cycle();
+    if (outcome == 0) expect_ok(apf_l2_model_feedback(FB_FIRST_USE, line, 1, 0, 0), "filling: first use on reissue");
+    if (outcome == 1) expect_ok(apf_l2_model_response(1, OP_READ, 8, value.word, 1), "filling: error response");
+    if (outcome != 1) expect_ok(read_response(1, 8, &value), "filling: response");
+    cycle();
+    if (outcome == 2) expect_flag(apf_l2_model_final_check(), "filling: prefetch hit with no event");
+    if (outcome != 2) expect_ok(apf_l2_model_final_check(), "filling: final check");
+  }
 
   // With the fill done left out
   start();
