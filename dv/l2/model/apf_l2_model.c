@@ -147,16 +147,16 @@ static void port_state_reset(void) {
   lm.unobserved_count = 0;
   lm.read_count = 0;
   lm.write_count = 0;
-  lm.flush_busy = 0;
-  lm.prefetch_limit = L2_PREFETCH_LIMIT_RESET;
-  memset(lm.counter, 0, sizeof lm.counter);
-  lm.observations = 0;
-  lm.reset_cycle = lm.cycle;
+  lm.reset_cycle = lm.cycle + 1;
+  registers_reset();
   engine_reset_state();
 }
 
 void apf_l2_model_reset(uint64_t seed) {
-  for (int n = 0; n < lm.line_count; n++) free(lm.lines[n].versions);
+  for (int n = 0; n < lm.line_count; n++) {
+    free(lm.lines[n].versions);
+    free(lm.lines[n].prefetch_list);
+  }
   lm.line_count = 0;
   if (lm.index_capacity) index_rebuild(lm.index_capacity);
   lm.seed = seed;
@@ -176,11 +176,13 @@ void apf_l2_model_l2_reset(void) {
     state->left = NEVER;
     state->marked = -1;
     state->victim_events = 0;
+    state->prefetch_list_count = 0;
   }
   port_state_reset();
 }
 
 void apf_l2_model_end_cycle(void) {
   engine_end_cycle();
+  registers_end_cycle();
   lm.cycle++;
 }

@@ -35,7 +35,7 @@ int apf_l2_model_read_data(uint32_t id, const uint32_t *data, int error);
 int apf_l2_model_write_ack(uint32_t id);
 int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page);
 int apf_l2_model_feedback(int kind, uint64_t line, int source, int victim_valid, uint64_t victim_line);
-int apf_l2_model_apb_write(uint32_t addr, uint32_t data, int slverr);
+int apf_l2_model_apb_write(uint32_t addr, uint32_t data, uint32_t strb, int slverr);
 int apf_l2_model_apb_read(uint32_t addr, uint32_t data, int slverr);
 
 // LEVELS OF THE CYCLE

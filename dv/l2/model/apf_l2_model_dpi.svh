@@ -66,6 +66,7 @@ import "DPI-C" function int apf_l2_model_feedback(
 import "DPI-C" function int apf_l2_model_apb_write(
   input int unsigned addr,
   input int unsigned data,
+  input int unsigned strb,
   input int          slverr
 );
 import "DPI-C" function int apf_l2_model_apb_read(

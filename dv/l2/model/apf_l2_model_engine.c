@@ -9,11 +9,36 @@ static int owes_fill_done(const prefetch_t *prefetch) {
   return prefetch->state == PF_TAKEN || prefetch->state == PF_MSHR;
 }
 
+// Each line lists its prefetches that are not finished, and its LLC-only
+// prefetches whose hint may still come, oldest first
+static void line_list_remove(uint64_t line, int index) {
+  line_state_t *state = line_state(line);
+  int kept = 0;
+  for (int i = 0; i < state->prefetch_list_count; i++)
+    if (state->prefetch_list[i] != index) state->prefetch_list[kept++] = state->prefetch_list[i];
+  state->prefetch_list_count = kept;
+}
+
+static int listed(const prefetch_t *prefetch) {
+  return prefetch->state != PF_FINISHED || (prefetch->fill == FILL_LLC && !prefetch->hinted);
+}
+
+static void prefetch_set_state(int index, int next) {
+  prefetch_t *prefetch = &lm.prefetches[index];
+  int was_owing = owes_fill_done(prefetch) && !prefetch->stale;
+  prefetch->state = next;
+  lm.owing += (owes_fill_done(prefetch) && !prefetch->stale) - was_owing;
+  if (!listed(prefetch)) line_list_remove(prefetch->line, index);
+}
+
 // Oldest prefetch of the line in the given state, counting only fresh ones when asked
 static int prefetch_find(uint64_t line, int fill, int state, int fresh_only) {
-  for (int p = 0; p < lm.prefetch_count; p++) {
+  const line_state_t *owner = line_find(line);
+  if (owner == NULL) return -1;
+  for (int i = 0; i < owner->prefetch_list_count; i++) {
+    int p = owner->prefetch_list[i];
     const prefetch_t *prefetch = &lm.prefetches[p];
-    if (prefetch->line != line || prefetch->state != state) continue;
+    if (prefetch->state != state) continue;
     if (fill >= 0 && prefetch->fill != fill) continue;
     if (fresh_only && prefetch->stale) continue;
     return p;
@@ -23,6 +48,7 @@ static int prefetch_find(uint64_t line, int fill, int state, int fresh_only) {
 
 void engine_reset_state(void) {
   lm.prefetch_count = 0;
+  lm.owing = 0;
   lm.pairing_count = 0;
   lm.stale_waiting = 0;
   lm.engine_in_reset = 0;
@@ -52,7 +78,12 @@ int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
   prefetch->source = source & 3;
   prefetch->state = PF_TAKEN;
   prefetch->taken = lm.cycle;
-  counter_add(CNT_PREFETCHES);
+  lm.owing++;
+  line_state_t *state = line_state(line);
+  state->prefetch_list =
+      grow(state->prefetch_list, &state->prefetch_list_capacity, state->prefetch_list_count, sizeof(int));
+  state->prefetch_list[state->prefetch_list_count++] = lm.prefetch_count - 1;
+  tally_add(T_PREFETCHES);
   return lm.failed_now;
 }
 
@@ -66,24 +97,35 @@ int prefetch_for_memory_read(uint64_t line, int kind) {
         l2_fail("prefetch memory read of line 0x%llx with no prefetch waiting for it", (unsigned long long)line);
         return -1;
       }
-      lm.prefetches[index].state = PF_MSHR;
+      prefetch_set_state(index, PF_MSHR);
+      tally_add(T_PREFETCH_READS);
+      if (lm.prefetches[index].stale) tally_add(T_STALE_READS);
       return index;
-    case MEM_HINT:
+    case MEM_HINT: {
       // The hint leaves its register after the fill done, or never when the register was full
-      for (index = 0; index < lm.prefetch_count; index++) {
+      const line_state_t *owner = line_find(line);
+      for (int i = 0; owner != NULL && i < owner->prefetch_list_count; i++) {
+        index = owner->prefetch_list[i];
         prefetch_t *prefetch = &lm.prefetches[index];
-        if (prefetch->line == line && prefetch->fill == FILL_LLC && !prefetch->hinted) {
+        if (prefetch->fill == FILL_LLC && !prefetch->hinted) {
           prefetch->hinted = 1;
+          if (!listed(prefetch)) line_list_remove(line, index);
+          tally_add(T_HINTS);
           return index;
         }
       }
       l2_fail("LLC hint of line 0x%llx with no LLC-only prefetch that could send it", (unsigned long long)line);
       return -1;
+    }
     default:
       // A prefetch MSHR that a demand joined before its read went out
       index = prefetch_find(line, FILL_L2, PF_TAKEN, 0);
-      if (index < 0 || !lm.prefetches[index].late_merged) return -1;
-      lm.prefetches[index].state = PF_MSHR;
+      if (index < 0 || !lm.prefetches[index].late_merged) {
+        tally_add(T_DEMAND_READS);
+        return -1;
+      }
+      prefetch_set_state(index, PF_MSHR);
+      tally_add(T_PREFETCH_READS);
       return index;
   }
 }
@@ -92,40 +134,67 @@ void prefetch_data_returned(int index, int error) {
   prefetch_t *prefetch = &lm.prefetches[index];
   prefetch->data_returned = 1;
   prefetch->data_error = error;
-  if (prefetch->stale) {
-    prefetch->state = PF_FINISHED;
-    lm.stale_waiting--;
+  if (!error) tally_add(T_PREFETCH_FILLS);
+  if (!prefetch->stale || prefetch->state != PF_MSHR) return;
+
+  // Its fill done is discarded, but the fill installs the line marked as usual
+  lm.stale_waiting--;
+  if (error || prefetch->late_merged) {
+    prefetch_set_state(index, PF_FINISHED);
+    return;
   }
+  line_state_t *state = line_state(prefetch->line);
+  prefetch_set_state(index, PF_MARKED);
+  state->marked = index;
+  state->victim_events = 0;
 }
 
 // ENGINE RESET AND READY
 void apf_l2_model_engine_reset(void) {
   lm.engine_in_reset = 1;
+  lm.drain_seen = 1;
   for (int p = 0; p < lm.prefetch_count; p++) {
     prefetch_t *prefetch = &lm.prefetches[p];
     if (!owes_fill_done(prefetch) || prefetch->stale) continue;
     prefetch->stale = 1;
+    lm.owing--;
     lm.stale_waiting++;
+    tally_add(T_STALE);
+    if (prefetch->state == PF_MSHR) tally_add(T_STALE_READS);
   }
+}
+
+// The drain has ended: prefetches from before the engine reset that still
+// wait for memory are an error, and any other is taken as finished, so that a
+// later memory read or fill done of it fails
+void engine_drain_done(void) {
+  if (lm.stale_waiting == 0) return;
+  for (int p = 0; p < lm.prefetch_count; p++) {
+    prefetch_t *prefetch = &lm.prefetches[p];
+    if (!prefetch->stale || !owes_fill_done(prefetch)) continue;
+    if (prefetch->state == PF_MSHR) {
+      l2_fail("drain ended while line 0x%llx, taken before the engine reset, waits for memory",
+              (unsigned long long)prefetch->line);
+      continue;
+    }
+    prefetch_set_state(p, PF_FINISHED);
+    tally_add(prefetch->fill == FILL_L2 ? T_L2_DROPS : T_LLC_ENDS);
+  }
+  lm.stale_waiting = 0;
 }
 
 int apf_l2_model_prefetch_ready(int ready) {
   lm.failed_now = 0;
-  if (!ready && lm.prefetch_cycle == lm.cycle) l2_fail("prefetch taken while ready is low");
-  if (!ready || lm.engine_in_reset || lm.stale_waiting == 0) return lm.failed_now;
-
-  // Ready rises with older prefetches left: those still waiting for memory are
-  // an error, and any other is taken as finished, so a later memory read or
-  // fill done of it fails
-  for (int p = 0; p < lm.prefetch_count; p++) {
-    prefetch_t *prefetch = &lm.prefetches[p];
-    if (!prefetch->stale || !owes_fill_done(prefetch)) continue;
-    if (prefetch->state == PF_MSHR)
-      l2_fail("prefetch ready high while line 0x%llx, taken before the engine reset, waits for memory",
-              (unsigned long long)prefetch->line);
-    prefetch->state = PF_FINISHED;
+  if (!ready) {
+    if (lm.prefetch_cycle == lm.cycle) l2_fail("prefetch taken while ready is low");
+    return lm.failed_now;
   }
-  lm.stale_waiting = 0;
+  if (in_sweep()) l2_fail("prefetch ready high during the sweep after reset");
+  if (lm.engine_in_reset) l2_fail("prefetch ready high while the engine is in reset");
+  if (!enable_in_force()) l2_fail("prefetch ready high while prefetch is disabled");
+  if (lm.flush_busy && lm.cycle >= lm.flush_start && lm.cycle < flush_earliest_end())
+    l2_fail("prefetch ready high while a flush is busy");
+  engine_drain_done();
   return lm.failed_now;
 }
 
@@ -154,8 +223,8 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
     l2_fail("late merge reported for line 0x%llx, whose prefetch was dropped", (unsigned long long)line);
   if (victim_valid && !installs)
     l2_fail("fill done of line 0x%llx names a victim without a fill", (unsigned long long)line);
-  if (prefetch->state == PF_TAKEN) counter_add(CNT_PREFETCH_DROPS);
-  if (prefetch->state == PF_MSHR) counter_add(CNT_PREFETCH_FILLS);
+  if (prefetch->state == PF_TAKEN && prefetch->fill == FILL_L2) tally_add(T_L2_DROPS);
+  if (prefetch->fill == FILL_LLC) tally_add(T_LLC_ENDS);
 
   if (victim_valid && installs) {
     victim_line &= LINE_MASK;
@@ -170,12 +239,12 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
     if (victim->marked >= 0) victim->victim_events++;
   }
 
-  prefetch->state = PF_FINISHED;
+  int marks = installs && !prefetch->late_merged;
+  prefetch_set_state(index, marks ? PF_MARKED : PF_FINISHED);
   if (installs) {
     line_state_t *state = line_state(line);
     state->installed = lm.cycle;
-    if (!prefetch->late_merged) {
-      prefetch->state = PF_MARKED;
+    if (marks) {
       state->marked = index;
       state->victim_events = 0;
     }
@@ -194,7 +263,7 @@ static void late_merge(uint64_t line, int source) {
     l2_fail("late merge of line 0x%llx with source %d, taken with %d", (unsigned long long)line, source,
             prefetch->source);
   prefetch->late_merged = 1;
-  counter_add(CNT_LATE_MERGES);
+  tally_add(T_LATE_MERGES);
   pairing_add(line, 1, -1);
 }
 
@@ -216,7 +285,7 @@ static void mark_event(int kind, uint64_t line, int source) {
     line_left(state);
     if (state->victim_events) state->victim_events--;
   }
-  prefetch->state = PF_FINISHED;
+  prefetch_set_state(state->marked, PF_FINISHED);
   state->marked = -1;
 }
 
@@ -269,6 +338,7 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
   lm.train_cycle = lm.cycle;
   if (lane < 0 || lane > 1 || (lm.train_lanes & (1 << lane)))
     l2_fail("training lane %d given twice or out of range", lane);
+  if (lane == 1 && !(lm.train_lanes & 1)) l2_fail("training lane 1 valid without lane 0");
   lm.train_lanes |= 1 << (lane & 1);
 
   int found = -1;
@@ -282,23 +352,24 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
     return lm.failed_now;
   }
   lm.unobserved[found] = lm.unobserved[--lm.unobserved_count];
-  lm.observations++;
+  tally_add(T_OBSERVATIONS);
 
   switch (kind) {
     case TRAIN_HIT: {
       const line_state_t *state = line_state((addr >> 6) & LINE_MASK);
       if (state->installed == NEVER && (state->left == NEVER || lm.cycle - state->left > OBSERVATION_SLACK_CYCLES))
         l2_fail("hit observed on line 0x%llx, which the L2 does not hold", (unsigned long long)(addr >> 6));
-      counter_add(CNT_READ_HITS);
+      tally_add(T_HIT_OBSERVED);
       break;
     }
     case TRAIN_MISS:
-      counter_add(CNT_READ_MISSES);
+      tally_add(T_MISS_OBSERVED);
       break;
     case TRAIN_PREFETCH_HIT: {
       // A read that retries on a filling prefetch MSHR is observed as a
       // prefetch hit, and its first use comes when it issues again
       uint64_t line = (addr >> 6) & LINE_MASK;
+      tally_add(T_PREFETCH_HIT_OBSERVED);
       int prefetch = prefetch_find(line, FILL_L2, PF_MARKED, 0);
       for (int p = 0; p < lm.prefetch_count && prefetch < 0; p++) {
         const prefetch_t *filling = &lm.prefetches[p];
@@ -312,6 +383,8 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
   }
   return lm.failed_now;
 }
+
+int engine_owes_fill_done(void) { return lm.owing > 0; }
 
 // FLUSH AND FINAL CHECKS
 void engine_flush_done(void) {

@@ -5,12 +5,14 @@
 // HELPERS
 static int call_result(void) { return lm.failed_now; }
 
+int in_sweep(void) { return lm.cycle < lm.reset_cycle + L2_SWEEP_CYCLES; }
+
 int intake_closed(const char *what) {
-  if (lm.cycle - lm.reset_cycle < L2_SWEEP_CYCLES) {
+  if (in_sweep()) {
     l2_fail("%s taken during the valid sweep after reset", what);
     return 1;
   }
-  if (lm.flush_busy) {
+  if (flush_check_intake()) {
     l2_fail("%s taken while a flush is busy", what);
     return 1;
   }
@@ -64,8 +66,8 @@ static int memory_write_of_line(uint64_t line) {
   return -1;
 }
 
-void counter_add(int slot) {
-  if (lm.counter[slot] != UINT32_MAX) lm.counter[slot]++;
+void tally_add(int slot) {
+  if (lm.tally[slot] != UINT32_MAX) lm.tally[slot]++;
 }
 
 // UPSTREAM REQUESTS
@@ -108,14 +110,14 @@ int apf_l2_model_request(int port, int op, uint32_t id, uint64_t addr, uint64_t 
     read->pc = pc;
     read->large_page = large_page;
     read->taken = lm.cycle;
-    counter_add(CNT_READS);
+    tally_add(T_READS);
   } else {
     line_data_t value;
     data_load(&value, data);
     version_write(state, port, &value);
     // The install's write ack can wait behind a later fill that evicts it
     state->installed = lm.cycle;
-    counter_add(CNT_WRITEBACKS);
+    tally_add(T_WRITEBACKS);
   }
   return call_result();
 }
@@ -161,16 +163,17 @@ static void check_id(const char *channel, uint32_t id, uint64_t line, uint32_t e
             (unsigned long long)line, line_bank(line));
 }
 
-// A lowered limit leaves the MSHRs that prefetches already hold
+// A lowered limit leaves the MSHRs that prefetches already hold, so the
+// highest limit since the L2 last held no prefetch applies
 static void check_prefetch_limit(uint32_t bank) {
   uint32_t held = 0;
-  uint32_t limit = 0;
+  uint32_t limit;
   for (int r = 0; r < lm.read_count; r++) {
     const memory_read_t *read = &lm.reads[r];
     if (read->prefetch < 0 || lm.prefetches[read->prefetch].late_merged || line_bank(read->line) != bank) continue;
     held++;
-    if (read->limit > limit) limit = read->limit;
   }
+  limit = lm.limit_peak;
   if (held > limit) l2_fail("bank %u has %u prefetch reads outstanding, limit %u", bank, held, limit);
 }
 
@@ -201,7 +204,6 @@ int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
   read->kind = kind;
   read->sent = lm.cycle;
   read->prefetch = prefetch_for_memory_read(line, kind);
-  read->limit = lm.prefetch_limit;
   if (kind == MEM_PREFETCH) check_prefetch_limit(line_bank(line));
   return call_result();
 }
@@ -230,7 +232,7 @@ int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) 
   write->id = id;
   write->line = line;
   write->sent = lm.cycle;
-  counter_add(CNT_DIRTY_EVICTIONS);
+  tally_add(T_DIRTY_EVICTIONS);
   return call_result();
 }
 
@@ -253,7 +255,7 @@ int apf_l2_model_read_data(uint32_t id, const uint32_t *data, int error) {
 
   state->last_fill_error = error != 0;
   if (error) {
-    counter_add(CNT_MEMORY_ERRORS);
+    tally_add(T_MEMORY_ERRORS);
     for (int r = 0; r < lm.request_count; r++)
       if (lm.requests[r].op == OP_READ && lm.requests[r].line == read.line) lm.requests[r].error_allowed = 1;
   } else {

@@ -91,6 +91,9 @@ typedef struct {
   uint64_t left;        // last eviction seen
   int marked;           // index of the prefetch that marks the line, or -1
   int victim_events;    // evicted-unused events owed for the line as a victim
+  int *prefetch_list;
+  int prefetch_list_count;
+  int prefetch_list_capacity;
 } line_state_t;
 
 typedef struct {
@@ -119,7 +122,6 @@ typedef struct {
   int kind;
   uint64_t sent;
   int prefetch;  // index of the prefetch that the read serves, or -1
-  uint32_t limit;  // prefetch MSHR limit when it was sent
 } memory_read_t;
 
 typedef struct {
@@ -150,20 +152,30 @@ typedef struct {
   int prefetch;  // for an observation, a prefetch of the line that was filling or marked
 } pairing_t;
 
-// COUNTERS
+// TALLIES
+// Port events that the counters follow, since the last reset or clear
 enum {
-  CNT_READS,
-  CNT_READ_HITS,
-  CNT_READ_MISSES,
-  CNT_WRITEBACKS,
-  CNT_PREFETCHES,
-  CNT_PREFETCH_FILLS,
-  CNT_PREFETCH_DROPS,
-  CNT_LATE_MERGES,
-  CNT_DIRTY_EVICTIONS,
-  CNT_MEMORY_ERRORS,
-  CNT_SLOTS
+  T_READS,
+  T_HIT_OBSERVED,
+  T_MISS_OBSERVED,
+  T_PREFETCH_HIT_OBSERVED,
+  T_OBSERVATIONS,
+  T_LATE_MERGES,
+  T_WRITEBACKS,
+  T_PREFETCHES,
+  T_DEMAND_READS,  // memory reads of demand MSHRs
+  T_PREFETCH_READS,
+  T_PREFETCH_FILLS,
+  T_L2_DROPS,  // L2 prefetches that ended without a memory read
+  T_LLC_ENDS,
+  T_HINTS,
+  T_DIRTY_EVICTIONS,
+  T_MEMORY_ERRORS,
+  T_STALE,
+  T_STALE_READS,
+  TALLIES
 };
+#define HISTORY 32  // cycles of tallies kept, a power of two above the counter lag
 
 typedef struct {
   uint64_t cycle;
@@ -205,6 +217,7 @@ typedef struct {
   int pairing_count;
   int pairing_capacity;
   int stale_waiting;  // stale prefetches not yet known to be finished
+  int owing;          // fresh prefetches that owe a fill done
   int engine_in_reset;
   uint64_t event_cycle;  // cycle of the last feedback event
   uint64_t prefetch_cycle;
@@ -216,8 +229,17 @@ typedef struct {
   int flush_busy;
   uint64_t flush_start;
   uint32_t prefetch_limit;
-  uint32_t counter[CNT_SLOTS];
-  uint32_t observations;
+  uint32_t tally[TALLIES];
+  uint32_t history[HISTORY][TALLIES];  // tallies at the end of each recent cycle
+  uint32_t last_read[TALLIES];
+  uint64_t clear_cycle;
+  int clear_quiet;  // no handshake within the counter lag of the last clear
+  int enable;
+  int enable_before;
+  uint64_t enable_cycle;  // first cycle of the enable written last
+  uint32_t limit_peak;
+  uint32_t age_limit;
+  int drain_seen;  // an engine reset came since the L2 reset
 } l2_model_t;
 
 extern l2_model_t lm;
@@ -252,7 +274,8 @@ void versions_prune(line_state_t *state, uint64_t oldest_read);
 int versions_settled(line_state_t *state, const line_data_t *data, uint64_t flush_start);
 
 // PORTS
-void counter_add(int slot);
+void tally_add(int slot);
+int in_sweep(void);
 int intake_closed(const char *what);
 int ports_final_check(void);
 
@@ -264,9 +287,14 @@ void pairing_add(uint64_t line, int is_event, int prefetch);
 int engine_final_check(void);
 void engine_flush_done(void);
 void engine_end_cycle(void);
+void engine_drain_done(void);
+int engine_owes_fill_done(void);
 
 // REGISTERS
-void l2_flush_start(void);
-void l2_flush_end(void);
+int flush_check_intake(void);
+void registers_reset(void);
+void registers_end_cycle(void);
+int enable_in_force(void);
+uint64_t flush_earliest_end(void);
 
 #endif

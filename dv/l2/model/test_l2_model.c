@@ -87,11 +87,13 @@ static void idle(int cycles) {
   for (int i = 0; i < cycles; i++) cycle();
 }
 
+// Reset in the current cycle, then the sweep
 static void start(void) {
   apf_l2_model_reset(SEED);
-  ready_level = 1;
+  ready_level = 0;
   next_id = 1;
-  idle(L2_SWEEP_CYCLES);
+  idle(L2_SWEEP_CYCLES + 1);
+  ready_level = 1;
 }
 
 static int read_request(int port, uint32_t id, uint64_t line) {
@@ -191,7 +193,7 @@ static void test_hit_miss(void) {
   expect_ok(read_request(0, 40, line + 1), "hit: read of a line never filled");
   cycle();
   expect_flag(observe(0, line + 1, TRAIN_HIT), "hit: observed on a line never filled");
-  expect_flag(observe(1, line + 2, TRAIN_MISS), "observation: of no read");
+  expect_flag(observe(0, line + 2, TRAIN_MISS), "observation: of no read");
 
   // Responses
   start();
@@ -347,7 +349,7 @@ static void test_writebacks(void) {
   expect_ok(apf_l2_model_memory_read(line, read_id(line, 3), MEM_DEMAND), "write-back miss: refill");
   cycle();
   expect_ok(apf_l2_model_read_data(read_id(line, 3), data.word, 0), "write-back miss: refill data");
-  expect_ok(observe(1, line, TRAIN_MISS), "write-back miss: observation");
+  expect_ok(observe(0, line, TRAIN_MISS), "write-back miss: observation");
   cycle();
   expect_ok(read_response(1, 50, &data), "write-back miss: read returns the write again");
   cycle();
@@ -633,7 +635,7 @@ static void test_late_merge(void) {
   expect_ok(read_request(1, 7, line), "late merge: demand read");
   cycle();
   expect_ok(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: event");
-  expect_ok(observe(1, line, TRAIN_PREFETCH_HIT), "late merge: prefetch hit observed");
+  expect_ok(observe(0, line, TRAIN_PREFETCH_HIT), "late merge: prefetch hit observed");
   cycle();
   expect_flag(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: reported twice");
   cycle();
@@ -656,7 +658,7 @@ static void test_late_merge(void) {
     expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, outcome == 1), "filling: read data");
     expect_ok(read_request(1, 8, line), "filling: demand read meets the filling MSHR");
     cycle();
-    expect_ok(observe(1, line, TRAIN_PREFETCH_HIT), "filling: observed as prefetch hit");
+    expect_ok(observe(0, line, TRAIN_PREFETCH_HIT), "filling: observed as prefetch hit");
     expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "filling: fill done");
     cycle();
     if (outcome == 0) expect_ok(apf_l2_model_feedback(FB_FIRST_USE, line, 1, 0, 0), "filling: first use on reissue");
@@ -675,7 +677,7 @@ static void test_late_merge(void) {
   expect_ok(read_request(1, 7, line), "late merge: demand read");
   cycle();
   expect_ok(apf_l2_model_feedback(FB_LATE_MERGE, line, 1, 0, 0), "late merge: event");
-  expect_ok(observe(1, line, TRAIN_PREFETCH_HIT), "late merge: prefetch hit observed");
+  expect_ok(observe(0, line, TRAIN_PREFETCH_HIT), "late merge: prefetch hit observed");
   cycle();
   expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "late merge: fill");
   cycle();
@@ -774,6 +776,20 @@ static void test_engine_reset(void) {
 }
 
 // FLUSH
+#define WALK_CYCLES (L2_SETS * L2_WAYS)
+
+static int flush_command(void) {
+  int result = apf_l2_model_apb_write(0x014, 1, 0xF, 0);
+  cycle();
+  return result;
+}
+
+static int status_read(uint32_t value) {
+  int result = apf_l2_model_apb_read(0x018, value, 0);
+  cycle();
+  return result;
+}
+
 static void test_flush(void) {
   uint64_t line = 0x9000;
   value_t data = pattern(91);
@@ -781,36 +797,43 @@ static void test_flush(void) {
   start();
   expect_ok(writeback(0, line, &data), "flush: dirty line");
   expect_ok(prefetch_fill(line + 1, 2, 0), "flush: prefetched line");
-  l2_flush_start();
-  cycle();
+  expect_ok(apf_l2_model_prefetch(line + 2, FILL_L2, 0, 0), "flush: queued prefetch");
+  expect_ok(flush_command(), "flush: command");
   expect_flag(read_request(0, 3, line), "flush: request taken while busy");
-  expect_flag(apf_l2_model_prefetch(line + 2, FILL_L2, 0, 0), "flush: prefetch taken while busy");
+  expect_flag(apf_l2_model_prefetch(line + 3, FILL_L2, 0, 0), "flush: prefetch taken while busy");
+  expect_flag(apf_l2_model_prefetch_ready(1), "flush: prefetch ready high while busy");
+  apf_l2_model_end_cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line + 2, 0, 0, 0), "flush: queued prefetch dropped");
   cycle();
-  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line + 2, 0, 0, 0), "flush: dropped prefetch's fill done");
-  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line + 3, 0, 0, 0), "flush: the prefetch taken while busy");
+  expect_ok(status_read(1), "flush: busy");
   expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "flush: dirty line written");
   expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, line + 1, 2, 0, 0), "flush: prefetched line invalidated");
   cycle();
   expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "flush: write ack");
   cycle();
-  lm.failed_now = 0;
-  l2_flush_end();
-  expect_ok(lm.failed_now, "flush: memory holds every write");
+  expect_flag(status_read(0), "flush: busy cleared before the walk can end");
+  start();
+  expect_ok(writeback(0, line, &data), "flush: dirty line");
+  expect_ok(prefetch_fill(line + 1, 2, 0), "flush: prefetched line");
+  expect_ok(flush_command(), "flush: command");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "flush: dirty line written");
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, line + 1, 2, 0, 0), "flush: prefetched line invalidated");
   cycle();
-  expect_ok(observe(0, line, TRAIN_HIT), "flush: observation of the read taken while busy");
-  expect_ok(read_response(0, 3, &data), "flush: response to the read taken while busy");
+  expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "flush: write ack");
+  idle(WALK_CYCLES);
+  expect_ok(status_read(0), "flush: busy clears, memory holds every write");
+  expect_ok(status_read(0), "flush: idle");
+  expect_flag(apf_l2_model_apb_read(0x018, 1, 0), "flush: busy with no flush");
   cycle();
   expect_ok(apf_l2_model_final_check(), "flush: final check");
 
   start();
   expect_ok(writeback(0, line, &data), "flush: dirty line");
   expect_ok(prefetch_fill(line + 1, 2, 0), "flush: prefetched line");
-  l2_flush_start();
-  idle(4);
-  lm.failed_now = 0;
-  l2_flush_end();
-  expect_flag(lm.failed_now, "flush: dirty line not written");
-  cycle();
+  expect_ok(flush_command(), "flush: command");
+  idle(WALK_CYCLES);
+  expect_flag(status_read(0), "flush: dirty line not written");
   expect_flag(apf_l2_model_final_check(), "flush: prefetched line without evicted unused");
 
   // A write-back still waiting when the flush starts is written by the flush
@@ -819,28 +842,29 @@ static void test_flush(void) {
     expect_ok(read_miss(0, line), "flush: line filled");
     expect_ok(writeback_request(1, 4, line, &data), "flush: write-back waiting");
     cycle();
-    l2_flush_start();
+    expect_ok(flush_command(), "flush: command");
     idle(3);
     if (outcome == 0) expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "flush: write");
     cycle();
     if (outcome == 0) expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "flush: write ack");
-    cycle();
-    lm.failed_now = 0;
-    l2_flush_end();
-    if (outcome == 0) expect_ok(lm.failed_now, "flush: waiting write-back in memory");
-    if (outcome == 1) expect_flag(lm.failed_now, "flush: waiting write-back left out of memory");
+    idle(WALK_CYCLES);
+    expect_ok(write_ack(1, 4), "flush: write ack of the waiting write-back");
+    if (outcome == 0) expect_ok(read_request(0, 5, line), "flush: first request after busy, memory exact");
+    if (outcome == 1) expect_flag(read_request(0, 5, line), "flush: first request after busy, write-back lost");
   }
 }
 
 // SWEEP AFTER RESET
 static void test_sweep(void) {
   apf_l2_model_reset(SEED);
-  ready_level = 1;
-  idle(L2_SWEEP_CYCLES - 1);
-  expect_flag(read_request(0, 1, 0x10), "sweep: request in the last sweep cycle");
-  apf_l2_model_reset(SEED);
+  ready_level = 0;
   idle(L2_SWEEP_CYCLES);
-  expect_ok(read_request(0, 1, 0x10), "sweep: request after the sweep");
+  expect_flag(read_request(0, 1, 0x10), "sweep: request in the last sweep cycle");
+  expect_flag(apf_l2_model_prefetch_ready(1), "sweep: prefetch ready in the last sweep cycle");
+  apf_l2_model_reset(SEED);
+  idle(L2_SWEEP_CYCLES + 1);
+  expect_ok(read_request(0, 1, 0x10), "sweep: request in the first cycle after the sweep");
+  expect_ok(apf_l2_model_prefetch_ready(1), "sweep: prefetch ready after the sweep");
 }
 
 int main(void) {
