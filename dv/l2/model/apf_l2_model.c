@@ -145,6 +145,7 @@ line_state_t *line_state(uint64_t line) {
 static void port_state_reset(void) {
   lm.request_count = 0;
   lm.unobserved_count = 0;
+  lm.never_observed = 0;
   lm.read_count = 0;
   lm.write_count = 0;
   lm.reset_cycle = lm.cycle + 1;
@@ -183,6 +184,7 @@ void apf_l2_model_l2_reset(void) {
 
 void apf_l2_model_end_cycle(void) {
   engine_end_cycle();
+  ports_end_cycle();
   registers_end_cycle();
   lm.cycle++;
 }

@@ -157,6 +157,7 @@ void apf_l2_model_engine_reset(void) {
     prefetch_t *prefetch = &lm.prefetches[p];
     if (!owes_fill_done(prefetch) || prefetch->stale) continue;
     prefetch->stale = 1;
+    prefetch->stale_cycle = lm.cycle;
     lm.owing--;
     lm.stale_waiting++;
     tally_add(T_STALE);
@@ -203,13 +204,26 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
   int index = prefetch_find(line, -1, PF_MSHR, 1);
   if (index < 0) index = prefetch_find(line, -1, PF_TAKEN, 1);
   if (index < 0) {
-    int stale = 0;
-    for (int p = 0; p < lm.prefetch_count; p++)
-      if (lm.prefetches[p].line == line && lm.prefetches[p].stale && owes_fill_done(&lm.prefetches[p])) stale = 1;
-    l2_fail(stale ? "fill done of line 0x%llx, taken before the engine reset, is sent"
-                  : "fill done of line 0x%llx with no prefetch owing one",
-            (unsigned long long)line);
-    return;
+    int stale = -1;
+    const line_state_t *owner = line_find(line);
+    for (int i = 0; owner != NULL && i < owner->prefetch_list_count && stale < 0; i++) {
+      const prefetch_t *prefetch = &lm.prefetches[owner->prefetch_list[i]];
+      if (prefetch->stale && owes_fill_done(prefetch)) stale = owner->prefetch_list[i];
+    }
+    if (stale < 0 || lm.prefetches[stale].stale_cycle != lm.cycle) {
+      l2_fail(stale >= 0 ? "fill done of line 0x%llx, taken before the engine reset, is sent"
+                         : "fill done of line 0x%llx with no prefetch owing one",
+              (unsigned long long)line);
+      return;
+    }
+
+    // One that leaves in the first cycle of the engine's reset may escape the discard
+    index = stale;
+    lm.prefetches[index].stale = 0;
+    lm.stale_waiting--;
+    lm.owing++;
+    lm.tally[T_STALE]--;
+    if (lm.prefetches[index].state == PF_MSHR) lm.tally[T_STALE_READS]--;
   }
   prefetch_t *prefetch = &lm.prefetches[index];
   if (source != prefetch->source)
@@ -430,9 +444,10 @@ int engine_final_check(void) {
     l2_fail("prefetch hit observed on line 0x%llx with no late merge or first use", (unsigned long long)pairing->line);
     break;
   }
-  if (events > lm.unobserved_count)
+  int missing = lm.unobserved_count + lm.never_observed;
+  if (events > missing)
     l2_fail("%d late merges or first uses without a prefetch-hit observation, %d observations missing", events,
-            lm.unobserved_count);
+            missing);
   return lm.failed_now;
 }
 

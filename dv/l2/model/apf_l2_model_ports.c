@@ -109,7 +109,10 @@ int apf_l2_model_request(int port, int op, uint32_t id, uint64_t addr, uint64_t 
     read->addr = addr;
     read->pc = pc;
     read->large_page = large_page;
+    read->port = port;
+    read->id = id;
     read->taken = lm.cycle;
+    read->responded = NEVER;
     tally_add(T_READS);
   } else {
     line_data_t value;
@@ -142,6 +145,10 @@ int apf_l2_model_response(int port, int op, uint32_t id, const uint32_t *data, i
     if (error && !request.error_allowed)
       l2_fail("port %d: error response to read ID 0x%x of line 0x%llx with no memory error", port, id,
               (unsigned long long)request.line);
+    for (int r = 0; r < lm.unobserved_count; r++) {
+      unobserved_t *read = &lm.unobserved[r];
+      if (read->port == port && read->id == id && read->taken == request.taken) read->responded = lm.cycle;
+    }
     if (!error && version_observe(state, &value, request.taken))
       l2_fail("port %d: read ID 0x%x of line 0x%llx returned data that no write-back order allows", port, id,
               (unsigned long long)request.line);
@@ -274,6 +281,21 @@ int apf_l2_model_write_ack(uint32_t id) {
   }
   lm.writes[index] = lm.writes[--lm.write_count];
   return call_result();
+}
+
+// An observation leaves at most a few cycles after its read's response, so
+// reads answered long ago without one had it dropped
+void ports_end_cycle(void) {
+  if (lm.cycle % PRUNE_CYCLES != 0) return;
+  int kept = 0;
+  for (int r = 0; r < lm.unobserved_count; r++) {
+    const unobserved_t *read = &lm.unobserved[r];
+    if (read->responded != NEVER && read->responded + OBSERVATION_SLACK_CYCLES < lm.cycle)
+      lm.never_observed++;
+    else
+      lm.unobserved[kept++] = *read;
+  }
+  lm.unobserved_count = kept;
 }
 
 // FINAL CHECK OF THE PORTS

@@ -245,7 +245,8 @@ static void check_counter(int counter, uint32_t value) {
 
   if (value < low || value > high)
     l2_fail("counter %s reads %u, expected %u to %u", counter_names[counter], value, low, high);
-  lm.last_read[counter] = value;
+  else
+    lm.last_read[counter] = value;
 }
 
 // REGISTER READS

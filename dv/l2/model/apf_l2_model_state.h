@@ -49,7 +49,7 @@ _Static_assert((1 << L2_WB_BITS) == L2_WB_ENTRIES, "write-back entries");
 // MODEL CHOICES
 // Bounds on timing that the model does not follow cycle by cycle
 #define OBSERVATION_SLACK_CYCLES 64  // a hit observed this long after an eviction was seen
-#define QUIET_CYCLES 32              // counters are exact after this many cycles without a handshake
+#define PRUNE_CYCLES 64              // reads without observation are dropped from the list this often
 
 // PORT CODES
 enum { OP_READ, OP_WRITEBACK };
@@ -113,7 +113,10 @@ typedef struct {
   uint64_t addr;
   uint64_t pc;
   int large_page;
+  int port;
+  uint32_t id;
   uint64_t taken;
+  uint64_t responded;
 } unobserved_t;
 
 typedef struct {
@@ -139,6 +142,7 @@ typedef struct {
   int data_returned;
   int data_error;
   int stale;  // taken before an engine reset, so its fill done is discarded
+  uint64_t stale_cycle;
   int hinted;
   int outcome;  // first use or evicted unused once the mark is gone
   uint64_t taken;
@@ -200,6 +204,7 @@ typedef struct {
   unobserved_t *unobserved;
   int unobserved_count;
   int unobserved_capacity;
+  int never_observed;  // reads answered long before with no observation
 
   // memory
   memory_read_t *reads;
@@ -278,6 +283,7 @@ void tally_add(int slot);
 int in_sweep(void);
 int intake_closed(const char *what);
 int ports_final_check(void);
+void ports_end_cycle(void);
 
 // ENGINE SIDE
 void engine_reset_state(void);

@@ -165,6 +165,30 @@ static int prefetch_fill(uint64_t line, int source, uint32_t mshr) {
   return result;
 }
 
+static int reg_read(uint32_t addr, uint32_t value) {
+  int result = apf_l2_model_apb_read(addr, value, 0);
+  cycle();
+  return result;
+}
+
+static int reg_write(uint32_t addr, uint32_t value) {
+  int result = apf_l2_model_apb_write(addr, value, 0xF, 0);
+  cycle();
+  return result;
+}
+
+static int flush_command(void) {
+  int result = apf_l2_model_apb_write(0x014, 1, 0xF, 0);
+  cycle();
+  return result;
+}
+
+static int status_read(uint32_t value) {
+  int result = apf_l2_model_apb_read(0x018, value, 0);
+  cycle();
+  return result;
+}
+
 // SEED
 static void test_seed(void) {
   apf_l2_model_reset(SEED);
@@ -751,6 +775,20 @@ static void test_engine_reset(void) {
 
   start();
   expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "engine reset: prefetch");
+  cycle();
+  apf_l2_model_engine_reset();
+  ready_level = 0;
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "engine reset: fill done in its first cycle");
+  cycle();
+  apf_l2_model_engine_reset();
+  cycle();
+  expect_ok(reg_read(0x018, 0), "engine reset: drain over");
+  ready_level = 1;
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "engine reset: final check");
+
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 2), "engine reset: prefetch");
   expect_ok(apf_l2_model_prefetch_ready(1), "engine reset: ready");
   apf_l2_model_end_cycle();
   expect_ok(apf_l2_model_prefetch(line + 1, FILL_L2, 1, 2), "engine reset: second prefetch");
@@ -777,18 +815,6 @@ static void test_engine_reset(void) {
 
 // FLUSH
 #define WALK_CYCLES (L2_SETS * L2_WAYS)
-
-static int flush_command(void) {
-  int result = apf_l2_model_apb_write(0x014, 1, 0xF, 0);
-  cycle();
-  return result;
-}
-
-static int status_read(uint32_t value) {
-  int result = apf_l2_model_apb_read(0x018, value, 0);
-  cycle();
-  return result;
-}
 
 static void test_flush(void) {
   uint64_t line = 0x9000;
@@ -854,6 +880,155 @@ static void test_flush(void) {
   }
 }
 
+// REGISTERS
+#define HWCFG_EXPECTED                                                         \
+  ((uint32_t)L2_BANKS | (uint32_t)L2_SET_BITS << 4 | (uint32_t)L2_WAYS << 8 |  \
+   (uint32_t)L2_MSHRS << 16 | (uint32_t)L2_TARGETS << 24)
+
+static void test_registers(void) {
+  start();
+  expect_ok(reg_read(0x000, 0x41504C01), "registers: ID");
+  expect_true(HWCFG_EXPECTED == (L2_BANKS == 4 ? 0x04101094u : 0x02040442u), "registers: HWCFG of the build");
+  expect_ok(reg_read(0x004, HWCFG_EXPECTED), "registers: HWCFG");
+  expect_ok(reg_read(0x008, 1), "registers: CTRL reset");
+  expect_ok(reg_read(0x00C, L2_PREFETCH_LIMIT_RESET), "registers: PFLIMIT reset");
+  expect_ok(reg_read(0x010, 16), "registers: PFAGE reset");
+  expect_ok(reg_read(0x014, 0), "registers: CMD reads 0");
+  expect_ok(reg_read(0x018, 0), "registers: STATUS idle");
+  expect_flag(reg_read(0x008, 0), "registers: CTRL other value");
+  expect_ok(apf_l2_model_apb_read(0x01C, 0, 1), "registers: unmapped read");
+  cycle();
+  expect_flag(apf_l2_model_apb_read(0x01C, 0, 0), "registers: unmapped read without PSLVERR");
+  cycle();
+  expect_ok(apf_l2_model_apb_read(0x00A, 0, 1), "registers: unaligned read");
+  cycle();
+  expect_ok(apf_l2_model_apb_write(0x000, 5, 0xF, 1), "registers: write to ID");
+  cycle();
+  expect_flag(apf_l2_model_apb_write(0x100, 5, 0xF, 0), "registers: write to a counter accepted");
+  cycle();
+  expect_ok(apf_l2_model_apb_write(0x00C, 2, 0x3, 1), "registers: partial strobe");
+  cycle();
+  expect_ok(apf_l2_model_apb_write(0x00C, 0, 0xF, 1), "registers: PFLIMIT 0");
+  cycle();
+  expect_ok(apf_l2_model_apb_write(0x00C, L2_MSHRS + 1, 0xF, 1), "registers: PFLIMIT past the MSHRs");
+  cycle();
+  expect_ok(apf_l2_model_apb_write(0x010, 0, 0xF, 1), "registers: PFAGE 0");
+  cycle();
+  expect_ok(reg_read(0x00C, L2_PREFETCH_LIMIT_RESET), "registers: PFLIMIT unchanged by errors");
+  expect_ok(reg_write(0x00C, 0xFFFFFF00u | L2_MSHRS), "registers: PFLIMIT with reserved bits");
+  expect_ok(reg_read(0x00C, L2_MSHRS), "registers: PFLIMIT written");
+  expect_ok(reg_write(0x010, 4095), "registers: PFAGE largest");
+  expect_ok(reg_read(0x010, 4095), "registers: PFAGE written");
+
+  // Prefetch enable
+  expect_ok(apf_l2_model_apb_write(0x008, 0, 0xF, 0), "enable: cleared");
+  expect_ok(apf_l2_model_prefetch_ready(1), "enable: ready in the write's cycle");
+  apf_l2_model_end_cycle();
+  expect_flag(apf_l2_model_prefetch_ready(1), "enable: ready high while disabled");
+  apf_l2_model_end_cycle();
+  expect_ok(reg_write(0x008, 1), "enable: set again");
+  expect_ok(apf_l2_model_prefetch_ready(1), "enable: ready high once enabled");
+  apf_l2_model_end_cycle();
+
+  // STATUS
+  apf_l2_model_reset(SEED);
+  ready_level = 0;
+  cycle();
+  expect_ok(reg_read(0x018, 2), "status: sweep busy in cycle 1");
+  expect_flag(reg_read(0x018, 0), "status: sweep busy clear during the sweep");
+  idle(L2_SWEEP_CYCLES - 3);
+  expect_ok(reg_read(0x018, 2), "status: sweep busy in the last sweep cycle");
+  expect_ok(reg_read(0x018, 0), "status: sweep over");
+  expect_flag(reg_read(0x018, 4), "status: drain with no engine reset");
+}
+
+// COUNTERS
+#define COUNTER(n) (0x100u + 4u * (n))
+
+static void test_counters(void) {
+  uint64_t line = 0xB000;
+  value_t data = pattern(61);
+  value_t value = initial(line);
+
+  start();
+  expect_ok(read_miss(0, line), "counters: miss");
+  expect_ok(read_hit(0, line, &value), "counters: hit");
+  expect_ok(writeback(1, line, &data), "counters: write-back");
+  expect_ok(prefetch_fill(line + 1, 1, 0), "counters: prefetch fill");
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 1), "counters: prefetch dropped");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "counters: drop's fill done");
+  cycle();
+  expect_ok(read_request(1, 90, line + 2), "counters: read whose observation drops");
+  expect_ok(apf_l2_model_memory_read(line + 2, read_id(line + 2, 0), MEM_DEMAND), "counters: its memory read");
+  cycle();
+  value_t other = initial(line + 2);
+  expect_ok(apf_l2_model_read_data(read_id(line + 2, 0), other.word, 0), "counters: its fill");
+  cycle();
+  expect_ok(read_response(1, 90, &other), "counters: its response");
+  cycle();
+
+  // During traffic a transfer counter lies between its count 16 cycles back and now
+  expect_ok(reg_read(COUNTER(0), 2), "counters: reads, the last not yet counted");
+  expect_ok(reg_read(COUNTER(0), 3), "counters: reads, all counted");
+  expect_flag(reg_read(COUNTER(0), 2), "counters: reads going back");
+  expect_flag(reg_read(COUNTER(0), 4), "counters: reads above the count");
+  idle(16);
+  static const uint32_t exact[][2] = {
+      {0, 3}, {4, 0}, {5, 1}, {8, 2}, {9, 1}, {10, 1}, {11, 0}, {12, 0}, {13, 0}, {14, 1}};
+  for (unsigned i = 0; i < sizeof exact / sizeof exact[0]; i++) {
+    char name[64];
+    snprintf(name, sizeof name, "counters: counter %u when idle", exact[i][0]);
+    expect_ok(reg_read(COUNTER(exact[i][0]), exact[i][1]), name);
+    snprintf(name, sizeof name, "counters: counter %u off by one", exact[i][0]);
+    expect_flag(reg_read(COUNTER(exact[i][0]), exact[i][1] + 1), name);
+  }
+  expect_ok(reg_read(COUNTER(1), 1), "counters: read hits, the observed one");
+  expect_flag(reg_read(COUNTER(1), 3), "counters: read hits above the reads that could hit");
+  expect_ok(reg_read(COUNTER(2), 2), "counters: read misses within their bound");
+  expect_flag(reg_read(COUNTER(2), 3), "counters: read misses above the demand reads");
+  expect_ok(reg_read(COUNTER(7), 12345), "counters: retries unchecked");
+  expect_ok(reg_read(COUNTER(16), 0), "counters: no discards");
+
+  // Clear
+  expect_ok(reg_write(0x014, 2), "counters: clear");
+  idle(2);
+  expect_ok(reg_read(COUNTER(0), 0), "counters: reads cleared");
+  expect_flag(reg_read(COUNTER(5), 1), "counters: write-backs not cleared");
+}
+
+// ENGINE DRAIN
+static void test_drain(void) {
+  uint64_t line = 0xC000;
+  value_t value = initial(line);
+
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 2, 2), "drain: prefetch");
+  cycle();
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "drain: memory read");
+  ready_level = 0;
+  apf_l2_model_engine_reset();
+  expect_flag(apf_l2_model_prefetch_ready(1), "drain: ready high in the engine's reset");
+  apf_l2_model_end_cycle();
+  apf_l2_model_engine_reset();
+  expect_flag(apf_l2_model_apb_read(0x018, 0, 0), "drain: STATUS drain clear in the engine's reset");
+  cycle();
+  expect_ok(reg_read(0x018, 4), "drain: STATUS drain set");
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "drain: fill");
+  idle(3);
+  expect_ok(reg_read(0x018, 0), "drain: STATUS drain over");
+  ready_level = 1;
+  expect_ok(read_request(0, 1, line), "drain: read of the line");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FIRST_USE, line, 2, 0, 0), "drain: the line was installed marked");
+  expect_ok(observe(0, line, TRAIN_PREFETCH_HIT), "drain: prefetch hit");
+  expect_ok(read_response(0, 1, &value), "drain: response");
+  cycle();
+  idle(20);
+  expect_ok(reg_read(COUNTER(16), 1), "drain: discarded fill done counted");
+  expect_ok(apf_l2_model_final_check(), "drain: final check");
+}
+
 // SWEEP AFTER RESET
 static void test_sweep(void) {
   apf_l2_model_reset(SEED);
@@ -879,6 +1054,9 @@ int main(void) {
   test_prefetch_limit();
   test_engine_reset();
   test_flush();
+  test_registers();
+  test_counters();
+  test_drain();
   test_sweep();
   printf("l2 model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
