@@ -189,6 +189,8 @@ static int status_read(uint32_t value) {
   return result;
 }
 
+#define WALK_CYCLES (L2_SETS * L2_WAYS)
+
 // SEED
 static void test_seed(void) {
   apf_l2_model_reset(SEED);
@@ -814,7 +816,6 @@ static void test_engine_reset(void) {
 }
 
 // FLUSH
-#define WALK_CYCLES (L2_SETS * L2_WAYS)
 
 static void test_flush(void) {
   uint64_t line = 0x9000;
@@ -1029,6 +1030,192 @@ static void test_drain(void) {
   expect_ok(apf_l2_model_final_check(), "drain: final check");
 }
 
+// RANDOM ORDER
+// A single-copy L2 applies each request at a random cycle inside its window.
+// The model must accept every answer it gives, and must flag an older value
+// that a later, acknowledged write-back hid before the read was taken, data
+// never written, and a mix of two values.
+#define RANDOM_LINES 3
+#define RANDOM_SLOTS 6  // outstanding requests a port
+#define RANDOM_CYCLES 40000
+#define RANDOM_WRITES 20000
+
+typedef struct {
+  int active;
+  int op;
+  uint32_t id;
+  int line;
+  uint64_t taken;
+  uint64_t apply;
+  uint64_t respond;
+  int write;  // index into the write log
+  value_t seen;
+} random_request_t;
+
+typedef struct {
+  value_t data;
+  uint64_t taken;
+  uint64_t responded;
+} random_write_t;
+
+static uint64_t random_state = 0x243F6A8885A308D3ull;
+
+static uint32_t random_below(uint32_t n) {
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 7;
+  random_state ^= random_state << 17;
+  return (uint32_t)(random_state % n);
+}
+
+static void test_random_order(void) {
+  static random_request_t slots[2][RANDOM_SLOTS];
+  static random_write_t log[RANDOM_WRITES];
+  static int order[RANDOM_LINES][RANDOM_WRITES];  // applied writes of each line, oldest first
+  int applied[RANDOM_LINES] = {0};
+  value_t current[RANDOM_LINES];
+  uint64_t base = 0xD000;
+  int writes = 0;
+  int false_flags = 0;
+  int injected = 0;
+  int injected_stale = 0;
+  int caught = 0;
+  uint32_t ack_due[RANDOM_LINES] = {0};
+
+  start();
+  memset(slots, 0, sizeof slots);
+  for (int l = 0; l < RANDOM_LINES; l++) current[l] = initial(base + (uint64_t)l);
+
+  for (int c = 0; c < RANDOM_CYCLES + 32; c++) {
+    uint64_t now = lm.cycle;
+
+    // Write acks of evictions
+    for (int l = 0; l < RANDOM_LINES; l++) {
+      if (ack_due[l] && ack_due[l] == (uint32_t)now) {
+        false_flags += apf_l2_model_write_ack(read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES));
+        ack_due[l] = 0;
+      }
+    }
+
+    // Responses, with an occasional wrong answer
+    for (int p = 0; p < 2; p++) {
+      for (int s = 0; s < RANDOM_SLOTS; s++) {
+        random_request_t *request = &slots[p][s];
+        if (!request->active || request->respond != now) continue;
+        request->active = 0;
+        if (request->op == OP_WRITEBACK) {
+          log[request->write].responded = now;
+          false_flags += write_ack(p, request->id);
+          continue;
+        }
+        int stale = -1;
+        int line = request->line;
+        for (int k = applied[line] - 1; k >= 1 && stale < 0; k--) {
+          const random_write_t *newer = &log[order[line][k]];
+          const random_write_t *older = &log[order[line][k - 1]];
+          if (newer->responded < request->taken && older->responded < newer->taken) stale = order[line][k - 1];
+        }
+        int wrong = random_below(16);
+        if (wrong == 0 && stale >= 0) {
+          injected++;
+          injected_stale++;
+          caught += read_response(p, request->id, &log[stale].data) != 0;
+        } else if (wrong == 1) {
+          value_t mix = mixed(&request->seen, &current[line]);
+          mix.word[0] ^= 1;
+          injected++;
+          caught += read_response(p, request->id, &mix) != 0;
+        } else {
+          false_flags += read_response(p, request->id, &request->seen);
+        }
+      }
+    }
+
+    // Dirty evictions of the current value
+    int evict = (int)random_below(64);
+    if (evict < RANDOM_LINES && !ack_due[evict]) {
+      false_flags += apf_l2_model_memory_write(base + (uint64_t)evict, read_id(base + (uint64_t)evict, (uint32_t)evict % L2_WB_ENTRIES),
+                                               current[evict].word);
+      ack_due[evict] = (uint32_t)now + 1 + random_below(8);
+    }
+
+    // New requests, keeping the port rules
+    for (int p = 0; p < 2; p++) {
+      if (random_below(3) == 0 || writes >= RANDOM_WRITES - 1 || c >= RANDOM_CYCLES) continue;
+      int free_slot = -1;
+      for (int s = 0; s < RANDOM_SLOTS; s++)
+        if (!slots[p][s].active) free_slot = s;
+      if (free_slot < 0) continue;
+      int line = (int)random_below(RANDOM_LINES);
+      int op = random_below(3) == 0 ? OP_WRITEBACK : OP_READ;
+      int blocked = 0;
+      for (int s = 0; s < RANDOM_SLOTS; s++) {
+        const random_request_t *other = &slots[p][s];
+        if (other->active && other->line == line && (other->op == OP_WRITEBACK || op == OP_WRITEBACK)) blocked = 1;
+      }
+      if (blocked) continue;
+
+      random_request_t *request = &slots[p][free_slot];
+      memset(request, 0, sizeof *request);
+      request->active = 1;
+      request->op = op;
+      request->id = next_id++ & 0xFF;
+      request->line = line;
+      request->taken = now;
+      request->apply = now + 1 + random_below(6);
+      request->respond = request->apply + 1 + random_below(6);
+      if (op == OP_WRITEBACK) {
+        request->write = writes++;
+        log[request->write].data = pattern(0x100000u + (uint32_t)request->write);
+        log[request->write].taken = now;
+        log[request->write].responded = NEVER;
+        false_flags += writeback_request(p, request->id, base + (uint64_t)line, &log[request->write].data);
+      } else {
+        false_flags += read_request(p, request->id, base + (uint64_t)line);
+      }
+    }
+
+    // Each request takes effect inside its window
+    for (int p = 0; p < 2; p++) {
+      for (int s = 0; s < RANDOM_SLOTS; s++) {
+        random_request_t *request = &slots[p][s];
+        if (!request->active || request->apply != now) continue;
+        if (request->op == OP_READ) {
+          request->seen = current[request->line];
+        } else {
+          current[request->line] = log[request->write].data;
+          order[request->line][applied[request->line]++] = request->write;
+        }
+      }
+    }
+    cycle();
+  }
+
+  idle(16);
+  for (int l = 0; l < RANDOM_LINES; l++) {
+    if (ack_due[l]) false_flags += apf_l2_model_write_ack(read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES));
+  }
+  cycle();
+
+  // A flush writes every line's current value
+  ready_level = 0;
+  false_flags += flush_command();
+  for (int l = 0; l < RANDOM_LINES; l++) {
+    false_flags += apf_l2_model_memory_write(base + (uint64_t)l, read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES), current[l].word);
+    cycle();
+    false_flags += apf_l2_model_write_ack(read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES));
+  }
+  idle(WALK_CYCLES);
+  false_flags += status_read(0);
+  false_flags += apf_l2_model_final_check();
+  ready_level = 1;
+
+  expect_true(false_flags == 0, "random order: every allowed answer accepted");
+  if (false_flags) printf("  %d flagged, last: %s\n", false_flags, apf_l2_model_last_error());
+  expect_true(injected_stale > 100 && caught == injected, "random order: every wrong answer flagged");
+  printf("random order: %d writes, %d wrong answers (%d hidden values), %d flagged\n", writes, injected,
+         injected_stale, caught);
+}
+
 // SWEEP AFTER RESET
 static void test_sweep(void) {
   apf_l2_model_reset(SEED);
@@ -1057,6 +1244,7 @@ int main(void) {
   test_registers();
   test_counters();
   test_drain();
+  test_random_order();
   test_sweep();
   printf("l2 model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
