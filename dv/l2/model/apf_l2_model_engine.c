@@ -200,9 +200,30 @@ int apf_l2_model_prefetch_ready(int ready) {
 }
 
 // FEEDBACK EVENTS
+// Two prefetches of one line can owe fill dones together, the second dropped
+// while the first fills, so the fill done goes to one whose data has come,
+// then to one without a memory read, preferring the same source
+static int fill_done_owner(uint64_t line, int source, int victim_valid) {
+  const line_state_t *owner = line_find(line);
+  int best = -1;
+  int best_rank = 99;
+  for (int i = 0; owner != NULL && i < owner->prefetch_list_count; i++) {
+    int p = owner->prefetch_list[i];
+    const prefetch_t *prefetch = &lm.prefetches[p];
+    if (prefetch->stale || !owes_fill_done(prefetch)) continue;
+    int rank = prefetch->state == PF_MSHR && prefetch->data_returned ? 0 : prefetch->state == PF_TAKEN ? 1 : 2;
+    if (victim_valid && rank == 1) rank = 3;
+    if (prefetch->source != source) rank += 4;
+    if (rank < best_rank) {
+      best = p;
+      best_rank = rank;
+    }
+  }
+  return best;
+}
+
 static void fill_done(uint64_t line, int source, int victim_valid, uint64_t victim_line) {
-  int index = prefetch_find(line, -1, PF_MSHR, 1);
-  if (index < 0) index = prefetch_find(line, -1, PF_TAKEN, 1);
+  int index = fill_done_owner(line, source, victim_valid);
   if (index < 0) {
     int stale = -1;
     const line_state_t *owner = line_find(line);

@@ -413,6 +413,38 @@ static void test_writebacks(void) {
     if (outcome == 0) expect_flag(read_hit(1, line, &old), "order: read after the ack returns the line before");
   }
 
+  // A write-back miss and a read of the line from the other port: a read ahead
+  // of the install misses and returns the old line, one that meets the
+  // install retries and returns the new one
+  for (int outcome = 0; outcome < 3; outcome++) {
+    start();
+    expect_ok(writeback_request(0, 62, line, &data), "install: write-back misses");
+    cycle();
+    expect_ok(read_request(1, 63, line), "install: read from the other port");
+    if (outcome == 0) {
+      expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_DEMAND), "install: read ahead misses");
+      idle(3);
+      expect_ok(apf_l2_model_read_data(read_id(line, 0), old.word, 0), "install: fill");
+      expect_ok(observe(0, line, TRAIN_MISS), "install: observation");
+      cycle();
+      expect_ok(read_response(1, 63, &old), "install: read returns the old line");
+      cycle();
+      expect_ok(write_ack(0, 62), "install: write ack after the fill");
+      cycle();
+      expect_ok(read_hit(1, line, &data), "install: later read returns the write-back");
+    } else {
+      cycle();
+      expect_ok(observe(0, line, TRAIN_MISS), "install: read meets the install");
+      idle(2);
+      expect_ok(write_ack(0, 62), "install: write ack");
+      cycle();
+      if (outcome == 1) expect_ok(read_response(1, 63, &data), "install: read returns the new line");
+      if (outcome == 2) expect_flag(read_response(1, 63, &newer), "install: read returns data never written");
+    }
+    cycle();
+    if (outcome < 2) expect_ok(apf_l2_model_final_check(), "install: final check");
+  }
+
   // Two write-backs of one line from the two ports
   start();
   expect_ok(writeback_request(0, 70, line, &data), "two writes: port 0");
@@ -573,6 +605,24 @@ static void test_prefetches(void) {
   cycle();
   expect_flag(apf_l2_model_feedback(FB_EVICTED_UNUSED, victim, 3, 0, 0), "victim: evicted unused twice");
 
+  // A write-back hit on a prefetched line keeps the mark and reports nothing
+  value_t data = pattern(55);
+  start();
+  expect_ok(prefetch_fill(line, 2, 0), "write-back hit on a marked line: fill");
+  expect_ok(writeback(1, line, &data), "write-back hit on a marked line");
+  expect_ok(apf_l2_model_feedback(FB_FIRST_USE, line, 2, 0, 0), "write-back hit reports first use");
+  cycle();
+  expect_flag(apf_l2_model_final_check(), "write-back hit reports first use: no read behind it");
+  start();
+  expect_ok(prefetch_fill(line, 2, 0), "write-back hit on a marked line: fill");
+  expect_ok(writeback(1, line, &data), "write-back hit on a marked line");
+  expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "write-back hit: line evicted dirty");
+  expect_ok(apf_l2_model_feedback(FB_EVICTED_UNUSED, line, 2, 0, 0), "write-back hit: then evicted unused");
+  cycle();
+  expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "write-back hit: write ack");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "write-back hit on a marked line: final check");
+
   // Drops and fill dones
   start();
   expect_ok(read_miss(0, line), "drop: line present");
@@ -603,6 +653,23 @@ static void test_prefetches(void) {
   expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "fill done: before the memory data");
   start();
   expect_flag(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "prefetch read without a prefetch");
+
+  // Two prefetches of one line: the second is dropped while the first fills
+  start();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "two prefetches: first");
+  cycle();
+  expect_ok(apf_l2_model_prefetch(line, FILL_L2, 1, 3), "two prefetches: second");
+  expect_ok(apf_l2_model_memory_read(line, read_id(line, 0), MEM_PREFETCH), "two prefetches: one memory read");
+  idle(2);
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "two prefetches: the second's drop");
+  idle(2);
+  expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "two prefetches: fill");
+  cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "two prefetches: the first's fill done");
+  cycle();
+  expect_flag(apf_l2_model_feedback(FB_FILL_DONE, line, 1, 0, 0), "two prefetches: a third fill done");
+  cycle();
+  expect_ok(apf_l2_model_final_check(), "two prefetches: final check");
 
   // LLC-only prefetch
   start();
