@@ -64,9 +64,7 @@ int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
   (void)conf;
   intake_closed("prefetch");
   if (lm.engine_in_reset) l2_fail("prefetch of line 0x%llx taken while the engine is in reset", (unsigned long long)line);
-  if (lm.stale_waiting)
-    l2_fail("prefetch of line 0x%llx taken before the prefetches older than the engine reset finished",
-            (unsigned long long)line);
+  engine_drain_done();
   if (lm.prefetch_cycle == lm.cycle) l2_fail("second prefetch taken in one cycle");
   lm.prefetch_cycle = lm.cycle;
 
@@ -138,7 +136,7 @@ void prefetch_data_returned(int index, int error) {
   if (!prefetch->stale || prefetch->state != PF_MSHR) return;
 
   // Its fill done is discarded, but the fill installs the line marked as usual
-  lm.stale_waiting--;
+  if (lm.stale_waiting > 0) lm.stale_waiting--;
   if (error || prefetch->late_merged) {
     prefetch_set_state(index, PF_FINISHED);
     return;
@@ -362,7 +360,6 @@ void pairing_add(uint64_t line, int is_event, int prefetch) {
   lm.pairings = grow(lm.pairings, &lm.pairing_capacity, lm.pairing_count, sizeof *lm.pairings);
   pairing_t *pairing = &lm.pairings[lm.pairing_count++];
   pairing->line = line;
-  pairing->cycle = lm.cycle;
   pairing->is_event = is_event;
   pairing->prefetch = prefetch;
 }
@@ -406,9 +403,10 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
       uint64_t line = (addr >> 6) & LINE_MASK;
       tally_add(T_PREFETCH_HIT_OBSERVED);
       int prefetch = prefetch_find(line, FILL_L2, PF_MARKED, 0);
-      for (int p = 0; p < lm.prefetch_count && prefetch < 0; p++) {
-        const prefetch_t *filling = &lm.prefetches[p];
-        if (filling->line == line && filling->state == PF_MSHR && !filling->late_merged) prefetch = p;
+      const line_state_t *owner = line_find(line);
+      for (int i = 0; owner != NULL && i < owner->prefetch_list_count && prefetch < 0; i++) {
+        const prefetch_t *filling = &lm.prefetches[owner->prefetch_list[i]];
+        if (filling->state == PF_MSHR && !filling->late_merged) prefetch = owner->prefetch_list[i];
       }
       pairing_add(line, 0, prefetch);
       break;

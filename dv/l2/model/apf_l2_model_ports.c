@@ -97,9 +97,6 @@ int apf_l2_model_request(int port, int op, uint32_t id, uint64_t addr, uint64_t 
   request->op = op;
   request->id = id;
   request->line = line;
-  request->addr = addr;
-  request->pc = pc;
-  request->large_page = large_page;
   request->taken = lm.cycle;
   request->error_allowed = state->last_fill_error;
 
@@ -208,9 +205,9 @@ int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
   memory_read_t *read = &lm.reads[lm.read_count++];
   read->id = id;
   read->line = line;
-  read->kind = kind;
-  read->sent = lm.cycle;
   read->prefetch = prefetch_for_memory_read(line, kind);
+  // Reads taken from now on can no longer join the MSHR whose fill failed
+  line_state(line)->last_fill_error = 0;
   if (kind == MEM_PREFETCH) check_prefetch_limit(line_bank(line));
   return call_result();
 }
@@ -238,7 +235,6 @@ int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) 
   memory_write_t *write = &lm.writes[lm.write_count++];
   write->id = id;
   write->line = line;
-  write->sent = lm.cycle;
   tally_add(T_DIRTY_EVICTIONS);
   return call_result();
 }

@@ -11,7 +11,6 @@
 #define REG_CMD 0x014u
 #define REG_STATUS 0x018u
 #define REG_COUNTERS 0x100u
-#define COUNTERS 17
 
 #define ID_VALUE 0x41504C01u
 #define HWCFG_VALUE                                                            \

@@ -101,12 +101,8 @@ typedef struct {
   int op;
   uint32_t id;
   uint64_t line;
-  uint64_t addr;
-  uint64_t pc;
-  int large_page;
   uint64_t taken;
   int error_allowed;
-  line_data_t data;
 } request_t;
 
 typedef struct {
@@ -122,15 +118,12 @@ typedef struct {
 typedef struct {
   uint32_t id;
   uint64_t line;
-  int kind;
-  uint64_t sent;
   int prefetch;  // index of the prefetch that the read serves, or -1
 } memory_read_t;
 
 typedef struct {
   uint32_t id;
   uint64_t line;
-  uint64_t sent;
 } memory_write_t;
 
 typedef struct {
@@ -151,7 +144,6 @@ typedef struct {
 // A late merge or first use waiting for its prefetch-hit observation, or the reverse
 typedef struct {
   uint64_t line;
-  uint64_t cycle;
   int is_event;
   int prefetch;  // for an observation, a prefetch of the line that was filling or marked
 } pairing_t;
@@ -179,7 +171,8 @@ enum {
   T_STALE_READS,
   TALLIES
 };
-#define HISTORY 32  // cycles of tallies kept, a power of two above the counter lag
+#define HISTORY 32   // cycles of tallies kept, a power of two above the counter lag
+#define COUNTERS 17  // counter registers
 
 typedef struct {
   uint64_t cycle;
@@ -236,7 +229,7 @@ typedef struct {
   uint32_t prefetch_limit;
   uint32_t tally[TALLIES];
   uint32_t history[HISTORY][TALLIES];  // tallies at the end of each recent cycle
-  uint32_t last_read[TALLIES];
+  uint32_t last_read[COUNTERS];
   uint64_t clear_cycle;
   int clear_quiet;  // no handshake within the counter lag of the last clear
   int enable;

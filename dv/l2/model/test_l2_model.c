@@ -812,6 +812,36 @@ static void test_prefetch_limit(void) {
     if (sent == L2_MSHRS) break;
   }
   expect_ok(result, "limit: prefetch reads up to the limit");
+
+  // A lowered limit leaves the MSHRs already taken
+  start();
+  uint64_t lines[5];
+  int found = 0;
+  for (uint64_t line = base; found < 5; line++)
+    if (line_bank(line) == 0) lines[found++] = line;
+  for (int i = 0; i < 3; i++) {
+    expect_ok(apf_l2_model_prefetch(lines[i], FILL_L2, 0, 1), "lowered limit: prefetch");
+    cycle();
+  }
+  expect_ok(reg_write(0x00C, 1), "lowered limit: limit 1");
+  for (int i = 0; i < 3; i++)
+    expect_ok(apf_l2_model_memory_read(lines[i], read_id(lines[i], (uint32_t)i), MEM_PREFETCH),
+              "lowered limit: reads of MSHRs taken before");
+  cycle();
+  for (int i = 0; i < 3; i++) {
+    value_t value = initial(lines[i]);
+    expect_ok(apf_l2_model_read_data(read_id(lines[i], (uint32_t)i), value.word, 0), "lowered limit: fill");
+    expect_ok(apf_l2_model_feedback(FB_FILL_DONE, lines[i], 0, 0, 0), "lowered limit: fill done");
+    cycle();
+  }
+  for (int i = 0; i < 2; i++) {
+    expect_ok(apf_l2_model_prefetch(lines[3 + i], FILL_L2, 0, 1), "lowered limit: new prefetch");
+    cycle();
+  }
+  expect_ok(apf_l2_model_memory_read(lines[3], read_id(lines[3], 0), MEM_PREFETCH),
+            "lowered limit: one read under the new limit");
+  expect_flag(apf_l2_model_memory_read(lines[4], read_id(lines[4], 1), MEM_PREFETCH),
+              "lowered limit: a second read past it");
 }
 
 // ENGINE RESET
@@ -1085,6 +1115,10 @@ static void test_drain(void) {
   expect_ok(apf_l2_model_read_data(read_id(line, 0), value.word, 0), "drain: fill");
   idle(3);
   expect_ok(reg_read(0x018, 0), "drain: STATUS drain over");
+  expect_ok(apf_l2_model_prefetch(line + 1, FILL_L2, 2, 2), "drain: prefetch as ready rises");
+  expect_ok(apf_l2_model_prefetch_ready(1), "drain: ready high");
+  apf_l2_model_end_cycle();
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, line + 1, 2, 0, 0), "drain: its fill done");
   ready_level = 1;
   expect_ok(read_request(0, 1, line), "drain: read of the line");
   cycle();
