@@ -42,11 +42,11 @@ void *grow(void *array, int *capacity, int count, size_t size) {
 }
 
 // LINE MAPPING
-// The bank folds the low line bits in pairs, so that power-of-two strides of
-// lines still spread over every bank.
+// XOR of the bank-wide fields of line bits 9:0
 uint32_t line_bank(uint64_t line) {
+  uint32_t folded = (uint32_t)line & 0x3FFu;
   uint32_t bank = 0;
-  for (int shift = 0; shift < 10; shift += L2_BANK_BITS) bank ^= (uint32_t)(line >> shift);
+  for (int shift = 0; shift < 10; shift += L2_BANK_BITS) bank ^= folded >> shift;
   return bank & (L2_BANKS - 1);
 }
 

@@ -1,4 +1,3 @@
-// Transaction-level reference model of the L2, called from its testbench over DPI-C.
 #ifndef APF_L2_MODEL_H
 #define APF_L2_MODEL_H
 

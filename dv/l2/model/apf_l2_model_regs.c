@@ -240,7 +240,7 @@ static void check_counter(int counter, uint32_t value) {
   } else if (counter == C_LATE_MERGES) {
     low = tally_back(T_LATE_MERGES, COUNTER_LAG);
   }
-  if (value < lm.last_read[counter]) low = lm.last_read[counter] > low ? lm.last_read[counter] : low;
+  if (lm.last_read[counter] > low) low = lm.last_read[counter];
 
   if (value < low || value > high)
     l2_fail("counter %s reads %u, expected %u to %u", counter_names[counter], value, low, high);
@@ -292,8 +292,10 @@ int apf_l2_model_apb_read(uint32_t addr, uint32_t data, int slverr) {
       return lm.failed_now;
     default: error = 1;
   }
-  if (slverr != error) l2_fail("APB read of 0x%03x: PSLVERR %d, expected %d", addr, slverr, error);
-  else if (data != expected) l2_fail("APB read of 0x%03x: 0x%08x, expected 0x%08x", addr, data, expected);
+  if (slverr != error)
+    l2_fail("APB read of 0x%03x: PSLVERR %d, expected %d", addr, slverr, error);
+  else if (data != expected)
+    l2_fail("APB read of 0x%03x: 0x%08x, expected 0x%08x", addr, data, expected);
   return lm.failed_now;
 }
 

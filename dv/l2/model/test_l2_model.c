@@ -205,6 +205,23 @@ static void test_seed(void) {
   expect_true(memcmp(&first, &neighbour, sizeof first) != 0, "seed: lines differ");
 }
 
+// MAPPING
+static void test_mapping(void) {
+  int wrong = 0;
+  for (uint64_t i = 0; i < 100000; i++) {
+    uint64_t line = (i * 0x9E3779B97F4A7C15ull) & LINE_MASK;
+    uint32_t bank = 0;
+    if (L2_BANKS == 4) {
+      for (int shift = 0; shift < 10; shift += 2) bank ^= (uint32_t)(line >> shift) & 3u;
+    } else {
+      for (int shift = 0; shift < 10; shift++) bank ^= (uint32_t)(line >> shift) & 1u;
+    }
+    uint32_t set = L2_BANKS == 4 ? (uint32_t)(line >> 2) & 0x1FFu : (uint32_t)(line >> 1) & 0xFu;
+    wrong += line_bank(line) != bank || line_set(line) != set;
+  }
+  expect_true(wrong == 0, "mapping: bank and set as the specification gives them");
+}
+
 // HIT AND MISS
 static void test_hit_miss(void) {
   uint64_t line = 0x1000;
@@ -1332,6 +1349,7 @@ static void test_sweep(void) {
 
 int main(void) {
   test_seed();
+  test_mapping();
   test_hit_miss();
   test_memory();
   test_merges();
