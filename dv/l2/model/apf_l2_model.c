@@ -182,9 +182,11 @@ void apf_l2_model_l2_reset(void) {
   port_state_reset();
 }
 
-void apf_l2_model_end_cycle(void) {
+int apf_l2_model_end_cycle(void) {
+  lm.failed_now = 0;
   engine_end_cycle();
   ports_end_cycle();
   registers_end_cycle();
   lm.cycle++;
+  return lm.failed_now;
 }

@@ -19,7 +19,8 @@ void apf_l2_model_reset(uint64_t seed);
 void apf_l2_model_l2_reset(void);
 // Content of a line in memory before any write, for the testbench's memory
 void apf_l2_model_initial_line(uint64_t line, uint32_t *data);
-void apf_l2_model_end_cycle(void);
+// Returns 1 when a check made at the end of the cycle fails
+int apf_l2_model_end_cycle(void);
 
 // HANDSHAKES
 // Each returns 0, or 1 when it breaks a rule (see apf_l2_model_last_error).
@@ -50,6 +51,7 @@ void apf_l2_model_engine_reset(void);
 // CHECKING
 // With every port quiet: nothing outstanding, every owed event sent
 int apf_l2_model_final_check(void);
+// Every rule broken since apf_l2_model_reset, and the message of the last
 const char *apf_l2_model_last_error(void);
 int apf_l2_model_errors(void);
 

@@ -8,7 +8,7 @@ import "DPI-C" function void apf_l2_model_initial_line(
   input  longint unsigned line,
   output bit [511:0]      data
 );
-import "DPI-C" function void apf_l2_model_end_cycle();
+import "DPI-C" function int apf_l2_model_end_cycle();
 
 // HANDSHAKES
 import "DPI-C" function int apf_l2_model_request(

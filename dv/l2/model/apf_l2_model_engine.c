@@ -419,6 +419,14 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
 
 int engine_owes_fill_done(void) { return lm.owing > 0; }
 
+// A prefetch from before the engine reset whose MSHR still waits for its data
+int engine_waits_for_memory(void) {
+  if (lm.stale_waiting == 0) return 0;
+  for (int r = 0; r < lm.read_count; r++)
+    if (lm.reads[r].prefetch >= 0 && lm.prefetches[lm.reads[r].prefetch].stale) return 1;
+  return 0;
+}
+
 // FLUSH AND FINAL CHECKS
 void engine_flush_done(void) {
   for (int p = 0; p < lm.prefetch_count; p++) {

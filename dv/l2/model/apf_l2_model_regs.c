@@ -23,6 +23,7 @@
 #define STATUS_FLUSH 0x1u
 #define STATUS_SWEEP 0x2u
 #define STATUS_DRAIN 0x4u
+#define STATUS_HELD 0x8u
 #define COUNTER_LAG 16  // a counter is exact this long after the last event
 #define WALK_CYCLES (L2_SETS * L2_WAYS)
 
@@ -63,9 +64,12 @@ void registers_reset(void) {
   lm.clear_cycle = lm.cycle;
   lm.clear_quiet = 1;
   lm.drain_seen = 0;
+  lm.held_clear_cycle = NEVER;
 }
 
 void registers_end_cycle(void) {
+  if (lm.held_clear_cycle == lm.cycle && (engine_owes_fill_done() || engine_waits_for_memory()))
+    l2_fail("STATUS prefetch held clear while a prefetch owes its fill done");
   if (!engine_owes_fill_done()) lm.limit_peak = lm.prefetch_limit;
   memcpy(lm.history[lm.cycle & (HISTORY - 1)], lm.tally, sizeof lm.tally);
   if (lm.last_handshake == lm.cycle && lm.cycle <= lm.clear_cycle + COUNTER_LAG) lm.clear_quiet = 0;
@@ -258,6 +262,14 @@ static void check_status(uint32_t value) {
   } else if (lm.flush_busy && lm.cycle > lm.flush_start) {
     if (lm.cycle < flush_earliest_end()) l2_fail("STATUS flush busy cleared before the walk can have ended");
     flush_done();
+  }
+
+  // A fill done sent in the cycle of the read may count as sent, so a clear
+  // bit is checked at the end of the cycle
+  if (value & STATUS_HELD) {
+    if (!engine_owes_fill_done() && lm.stale_waiting == 0) l2_fail("STATUS prefetch held set with none held");
+  } else {
+    lm.held_clear_cycle = lm.cycle;
   }
 
   if (value & STATUS_DRAIN) {

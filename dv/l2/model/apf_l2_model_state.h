@@ -238,6 +238,7 @@ typedef struct {
   uint32_t limit_peak;
   uint32_t age_limit;
   int drain_seen;  // an engine reset came since the L2 reset
+  uint64_t held_clear_cycle;  // a STATUS read showed no prefetch held
 } l2_model_t;
 
 extern l2_model_t lm;
@@ -288,6 +289,7 @@ void engine_flush_done(void);
 void engine_end_cycle(void);
 void engine_drain_done(void);
 int engine_owes_fill_done(void);
+int engine_waits_for_memory(void);
 
 // REGISTERS
 int flush_check_intake(void);

@@ -1055,6 +1055,23 @@ static void test_registers(void) {
   expect_ok(reg_read(0x018, 2), "status: sweep busy in the last sweep cycle");
   expect_ok(reg_read(0x018, 0), "status: sweep over");
   expect_flag(reg_read(0x018, 4), "status: drain with no engine reset");
+
+  // Prefetch held
+  expect_flag(reg_read(0x018, 8), "status: prefetch held with none taken");
+  ready_level = 1;
+  expect_ok(apf_l2_model_prefetch(0x77, FILL_L2, 0, 0), "status: prefetch");
+  cycle();
+  expect_ok(reg_read(0x018, 8), "status: prefetch held");
+  expect_ok(apf_l2_model_apb_read(0x018, 0, 0), "status: held clear as the fill done leaves");
+  expect_ok(apf_l2_model_feedback(FB_FILL_DONE, 0x77, 0, 0, 0), "status: fill done");
+  cycle();
+  expect_ok(reg_read(0x018, 0), "status: nothing held");
+  expect_ok(apf_l2_model_prefetch(0x78, FILL_L2, 0, 0), "status: second prefetch");
+  cycle();
+  apf_l2_model_apb_read(0x018, 0, 0);
+  lm.failed_now = 0;
+  apf_l2_model_end_cycle();
+  expect_flag(lm.failed_now, "status: held clear with a fill done owed");
 }
 
 // COUNTERS
