@@ -51,9 +51,9 @@ void apf_l2_model_engine_reset(void);
 // CHECKING
 // With every port quiet: nothing outstanding, every owed event sent
 int apf_l2_model_final_check(void);
-// Every rule broken since apf_l2_model_reset, and the message of the last
-const char *apf_l2_model_last_error(void);
+// Rules broken since apf_l2_model_reset, and the message of the last one
 int apf_l2_model_errors(void);
+const char *apf_l2_model_last_error(void);
 
 #ifdef __cplusplus
 }
