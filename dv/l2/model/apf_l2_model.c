@@ -81,9 +81,12 @@ void data_load(line_data_t *data, const uint32_t *words) {
   memcpy(data->word, words, sizeof data->word);
 }
 
-void line_left(line_state_t *state) {
-  state->installed = NEVER;
+// An eviction reported now happened after the cycle given, so an install
+// seen later than that may have brought the line back
+void line_left(line_state_t *state, uint64_t after) {
+  if (state->installed == NEVER || state->installed <= after) state->installed = NEVER;
   state->left = lm.cycle;
+  state->left_unused = 0;
 }
 
 // LINE TABLE
@@ -126,6 +129,9 @@ line_state_t *line_state(uint64_t line) {
   state->line = line;
   state->installed = NEVER;
   state->left = NEVER;
+  state->demand_sent = NEVER;
+  state->demand_data = NEVER;
+  state->filled_at = NEVER;
   state->marked = -1;
   line_initial(line, &state->image);
   versions_reset(state, &state->image);
@@ -175,8 +181,12 @@ void apf_l2_model_l2_reset(void) {
     state->last_fill_error = 0;
     state->installed = NEVER;
     state->left = NEVER;
+    state->demand_sent = NEVER;
+    state->demand_data = NEVER;
     state->marked = -1;
     state->victim_events = 0;
+    state->twin = 0;
+    state->filled_at = NEVER;
     state->prefetch_list_count = 0;
   }
   port_state_reset();

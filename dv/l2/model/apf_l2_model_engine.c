@@ -1,3 +1,4 @@
+#include <stdlib.h>
 #include <string.h>
 
 #include "apf_l2_model_state.h"
@@ -128,10 +129,11 @@ int prefetch_for_memory_read(uint64_t line, int kind) {
   }
 }
 
-void prefetch_data_returned(int index, int error) {
+void prefetch_data_returned(int index, int error, uint64_t cycle) {
   prefetch_t *prefetch = &lm.prefetches[index];
   prefetch->data_returned = 1;
   prefetch->data_error = error;
+  prefetch->data_cycle = cycle;
   if (!error) tally_add(T_PREFETCH_FILLS);
   if (!prefetch->stale || prefetch->state != PF_MSHR) return;
 
@@ -245,6 +247,30 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
     if (lm.prefetches[index].state == PF_MSHR) lm.tally[T_STALE_READS]--;
   }
   prefetch_t *prefetch = &lm.prefetches[index];
+
+  // A fill done without victim went to a filled prefetch while a dropped twin
+  // of the same line and source was waiting. This one names a victim, so it is
+  // the fill's, and the earlier one was a drop's.
+  line_state_t *state = line_state(line);
+  if (victim_valid && prefetch->state == PF_TAKEN && state->twin > 0 &&
+      lm.prefetches[state->twin - 1].source == prefetch->source) {
+    const prefetch_t *filled = &lm.prefetches[state->twin - 1];
+    state->twin = 0;
+    tally_add(prefetch->fill == FILL_L2 ? T_L2_DROPS : T_LLC_ENDS);
+    prefetch_set_state(index, PF_FINISHED);
+    if (victim_line == line || line_bank(victim_line) != line_bank(line) || line_set(victim_line) != line_set(line))
+      l2_fail("fill done of line 0x%llx names victim 0x%llx outside its set", (unsigned long long)line,
+              (unsigned long long)victim_line);
+    line_left(line_state(victim_line), filled->data_cycle);
+    return;
+  }
+  if (!victim_valid && prefetch->state == PF_MSHR && prefetch->data_returned) {
+    for (int i = 0; i < state->prefetch_list_count; i++) {
+      const prefetch_t *other = &lm.prefetches[state->prefetch_list[i]];
+      if (other->state == PF_TAKEN && !other->stale && other->source == source) state->twin = index + 1;
+    }
+  }
+
   if (source != prefetch->source)
     l2_fail("fill done of line 0x%llx with source %d, taken with %d", (unsigned long long)line, source,
             prefetch->source);
@@ -264,23 +290,28 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
     if (victim_line == line || line_bank(victim_line) != line_bank(line) || line_set(victim_line) != line_set(line))
       l2_fail("fill done of line 0x%llx names victim 0x%llx outside its set", (unsigned long long)line,
               (unsigned long long)victim_line);
+    // The victim left at the fill, after the fill's data came back
     line_state_t *victim = line_state(victim_line);
-    if (victim->installed == NEVER)
+    if (victim->installed == NEVER && (victim->left == NEVER || victim->left < prefetch->data_cycle))
       l2_fail("fill done of line 0x%llx names victim 0x%llx, which the L2 does not hold", (unsigned long long)line,
               (unsigned long long)victim_line);
-    line_left(victim);
+    else if (victim->installed == NEVER && victim->left_unused)
+      l2_fail("fill done of line 0x%llx names victim 0x%llx after its evicted unused", (unsigned long long)line,
+              (unsigned long long)victim_line);
+    line_left(victim, prefetch->data_cycle);
     if (victim->marked >= 0) victim->victim_events++;
   }
 
   int marks = installs && !prefetch->late_merged;
+  if (prefetch->state == PF_MSHR && !prefetch->late_merged) {
+    state->filled_at = lm.cycle;
+    state->filled_prefetch = index;
+  }
   prefetch_set_state(index, marks ? PF_MARKED : PF_FINISHED);
-  if (installs) {
-    line_state_t *state = line_state(line);
-    state->installed = lm.cycle;
-    if (marks) {
-      state->marked = index;
-      state->victim_events = 0;
-    }
+  if (marks) {
+    state = line_state(line);
+    state->marked = index;
+    state->victim_events = 0;
   }
 }
 
@@ -296,6 +327,26 @@ static void late_merge(uint64_t line, int source) {
     l2_fail("late merge of line 0x%llx with source %d, taken with %d", (unsigned long long)line, source,
             prefetch->source);
   prefetch->late_merged = 1;
+
+  // The MSHR's read goes out with the kind it has then, so a demand read of
+  // the line sent after the prefetch was taken, whose late merge is reported
+  // only now, was this MSHR's
+  const line_state_t *state = line_find(line);
+  if (prefetch->state == PF_TAKEN && state != NULL && state->demand_sent != NEVER &&
+      state->demand_sent >= prefetch->taken) {
+    prefetch_set_state(index, PF_MSHR);
+    lm.tally[T_DEMAND_READS]--;
+    tally_add(T_PREFETCH_READS);
+    int outstanding = 0;
+    for (int r = 0; r < lm.read_count; r++) {
+      if (lm.reads[r].line == line && lm.reads[r].prefetch < 0) {
+        lm.reads[r].prefetch = index;
+        outstanding = 1;
+      }
+    }
+    if (!outstanding && state->demand_data != NEVER)
+      prefetch_data_returned(index, state->demand_error, state->demand_data);
+  }
   tally_add(T_LATE_MERGES);
   pairing_add(line, 1, -1);
 }
@@ -310,12 +361,12 @@ static void mark_event(int kind, uint64_t line, int source) {
   if (source != prefetch->source)
     l2_fail("%s of line 0x%llx with source %d, stored with %d", kind_names[kind], (unsigned long long)line, source,
             prefetch->source);
-  prefetch->outcome = kind;
   if (kind == FB_FIRST_USE) {
     if (state->victim_events) l2_fail("first use of line 0x%llx after it was a victim", (unsigned long long)line);
     pairing_add(line, 1, -1);
   } else {
-    line_left(state);
+    line_left(state, prefetch->data_cycle);
+    state->left_unused = 1;
     if (state->victim_events) state->victim_events--;
   }
   prefetch_set_state(state->marked, PF_FINISHED);
@@ -349,14 +400,9 @@ int apf_l2_model_feedback(int kind, uint64_t line, int source, int victim_valid,
 
 // TRAINING OBSERVATIONS
 // A late merge or first use and the prefetch-hit observation of the same
-// demand leave by different queues, so either can come first.
+// demand leave by different queues, so both are kept and matched line by line
+// at the end
 void pairing_add(uint64_t line, int is_event, int prefetch) {
-  for (int p = 0; p < lm.pairing_count; p++) {
-    if (lm.pairings[p].line == line && lm.pairings[p].is_event != is_event) {
-      lm.pairings[p] = lm.pairings[--lm.pairing_count];
-      return;
-    }
-  }
   lm.pairings = grow(lm.pairings, &lm.pairing_capacity, lm.pairing_count, sizeof *lm.pairings);
   pairing_t *pairing = &lm.pairings[lm.pairing_count++];
   pairing->line = line;
@@ -383,6 +429,7 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
             (unsigned long long)pc);
     return lm.failed_now;
   }
+  uint64_t taken = lm.unobserved[found].taken;
   lm.unobserved[found] = lm.unobserved[--lm.unobserved_count];
   tally_add(T_OBSERVATIONS);
 
@@ -398,17 +445,23 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
       tally_add(T_MISS_OBSERVED);
       break;
     case TRAIN_PREFETCH_HIT: {
-      // A read that retries on a filling prefetch MSHR is observed as a
-      // prefetch hit, and its first use comes when it issues again
+      // A read that meets a filling prefetch MSHR retries and is observed as
+      // a prefetch hit. When it issues again another read may have used the
+      // mark, or the fill failed, or the line left, so no event may follow.
       uint64_t line = (addr >> 6) & LINE_MASK;
-      tally_add(T_PREFETCH_HIT_OBSERVED);
-      int prefetch = prefetch_find(line, FILL_L2, PF_MARKED, 0);
-      const line_state_t *owner = line_find(line);
-      for (int i = 0; owner != NULL && i < owner->prefetch_list_count && prefetch < 0; i++) {
-        const prefetch_t *filling = &lm.prefetches[owner->prefetch_list[i]];
-        if (filling->state == PF_MSHR && !filling->late_merged) prefetch = owner->prefetch_list[i];
+      const line_state_t *state = line_state(line);
+      int filling = -1;
+      for (int i = 0; i < state->prefetch_list_count && filling < 0; i++) {
+        const prefetch_t *prefetch = &lm.prefetches[state->prefetch_list[i]];
+        if ((prefetch->state == PF_MSHR && prefetch->data_returned && !prefetch->late_merged) ||
+            (prefetch->state == PF_MARKED && prefetch->stale))
+          filling = state->prefetch_list[i];
       }
-      pairing_add(line, 0, prefetch);
+      if (filling < 0 && state->filled_at != NEVER && taken <= state->filled_at &&
+          lm.cycle <= state->filled_at + RETRY_OBSERVED_CYCLES)
+        filling = state->filled_prefetch;
+      tally_add(T_PREFETCH_HIT_OBSERVED);
+      pairing_add(line, 0, filling);
       break;
     }
     default:
@@ -428,6 +481,12 @@ int engine_waits_for_memory(void) {
 }
 
 // FLUSH AND FINAL CHECKS
+static int pairing_order(const void *a, const void *b) {
+  uint64_t left = ((const pairing_t *)a)->line;
+  uint64_t right = ((const pairing_t *)b)->line;
+  return left < right ? -1 : left > right;
+}
+
 void engine_flush_done(void) {
   for (int p = 0; p < lm.prefetch_count; p++) {
     const prefetch_t *prefetch = &lm.prefetches[p];
@@ -457,23 +516,34 @@ int engine_final_check(void) {
     }
   }
 
-  // Events without their observation are allowed only as far as observations were dropped
-  int events = 0;
-  for (int p = 0; p < lm.pairing_count; p++) {
-    const pairing_t *pairing = &lm.pairings[p];
-    if (pairing->is_event) {
-      events++;
-      continue;
+  // Every prefetch-hit observation needs its event, except one of a read that
+  // retried on a filling prefetch MSHR whose mark went elsewhere. Events
+  // without an observation are allowed only as far as observations dropped.
+  qsort(lm.pairings, (size_t)lm.pairing_count, sizeof *lm.pairings, pairing_order);
+  int unmatched = 0;
+  for (int first = 0, last; first < lm.pairing_count; first = last) {
+    int events = 0;
+    int needing = 0;
+    int optional = 0;
+    for (last = first; last < lm.pairing_count && lm.pairings[last].line == lm.pairings[first].line; last++) {
+      const pairing_t *pairing = &lm.pairings[last];
+      if (pairing->is_event)
+        events++;
+      else if (pairing->prefetch >= 0 && lm.prefetches[pairing->prefetch].state != PF_MARKED)
+        optional++;
+      else
+        needing++;
     }
-    // The retried read found the line evicted or the fill failed, so no event follows
-    const prefetch_t *filling = pairing->prefetch >= 0 ? &lm.prefetches[pairing->prefetch] : NULL;
-    if (filling != NULL && (filling->data_error || filling->outcome == FB_EVICTED_UNUSED)) continue;
-    l2_fail("prefetch hit observed on line 0x%llx with no late merge or first use", (unsigned long long)pairing->line);
-    break;
+    if (events < needing) {
+      l2_fail("%d prefetch hits observed on line 0x%llx, %d late merges or first uses", needing + optional,
+              (unsigned long long)lm.pairings[first].line, events);
+      break;
+    }
+    if (events > needing + optional) unmatched += events - needing - optional;
   }
   int missing = lm.unobserved_count + lm.never_observed;
-  if (events > missing)
-    l2_fail("%d late merges or first uses without a prefetch-hit observation, %d observations missing", events,
+  if (unmatched > missing)
+    l2_fail("%d late merges or first uses without a prefetch-hit observation, %d observations missing", unmatched,
             missing);
   return lm.failed_now;
 }

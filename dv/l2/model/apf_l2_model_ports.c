@@ -207,7 +207,12 @@ int apf_l2_model_memory_read(uint64_t line, uint32_t id, int kind) {
   read->line = line;
   read->prefetch = prefetch_for_memory_read(line, kind);
   // Reads taken from now on can no longer join the MSHR whose fill failed
-  line_state(line)->last_fill_error = 0;
+  line_state_t *state = line_state(line);
+  state->last_fill_error = 0;
+  if (read->prefetch < 0) {
+    state->demand_sent = lm.cycle;
+    state->demand_data = NEVER;
+  }
   if (kind == MEM_PREFETCH) check_prefetch_limit(line_bank(line));
   return call_result();
 }
@@ -228,7 +233,7 @@ int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) 
   if (version_observe(state, &value, lm.cycle))
     l2_fail("memory write of line 0x%llx with data that is not its latest write-back", (unsigned long long)line);
   state->image = value;
-  line_left(state);
+  line_left(state, lm.cycle);
   versions_prune(state, oldest_read(line));
 
   lm.writes = grow(lm.writes, &lm.write_capacity, lm.write_count, sizeof *lm.writes);
@@ -264,7 +269,12 @@ int apf_l2_model_read_data(uint32_t id, const uint32_t *data, int error) {
   } else {
     state->installed = lm.cycle;
   }
-  if (read.prefetch >= 0) prefetch_data_returned(read.prefetch, error);
+  if (read.prefetch >= 0) {
+    prefetch_data_returned(read.prefetch, error, lm.cycle);
+  } else {
+    state->demand_data = lm.cycle;
+    state->demand_error = error != 0;
+  }
   return call_result();
 }
 

@@ -97,7 +97,7 @@ static void flush_done(void) {
     line_state_t *state = &lm.lines[n];
     if (versions_settled(state, &state->image, lm.flush_start))
       l2_fail("flush ended with memory holding stale data of line 0x%llx", (unsigned long long)state->line);
-    line_left(state);
+    line_left(state, lm.cycle);
   }
   if (lm.read_count > 0) l2_fail("flush ended with %d memory reads outstanding", lm.read_count);
   if (lm.write_count > 0) l2_fail("flush ended with %d memory writes outstanding", lm.write_count);

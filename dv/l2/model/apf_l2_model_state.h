@@ -50,6 +50,7 @@ _Static_assert((1 << L2_WB_BITS) == L2_WB_ENTRIES, "write-back entries");
 // Bounds on timing that the model does not follow cycle by cycle
 #define OBSERVATION_SLACK_CYCLES 64  // a hit observed this long after an eviction was seen
 #define PRUNE_CYCLES 64              // reads without observation are dropped from the list this often
+#define RETRY_OBSERVED_CYCLES 16     // a retried read's observation can follow its MSHR's fill done
 
 // PORT CODES
 enum { OP_READ, OP_WRITEBACK };
@@ -89,6 +90,13 @@ typedef struct {
   int last_fill_error;  // the last memory read data of the line carried an error
   uint64_t installed;   // last fill or write-back install seen, NEVER when absent
   uint64_t left;        // last eviction seen
+  int left_unused;      // and it was an evicted-unused event
+  uint64_t filled_at;   // fill done of the last prefetch MSHR that filled as a prefetch
+  int filled_prefetch;
+  int twin;             // filled prefetch + 1 whose fill done may have been a dropped twin's
+  uint64_t demand_sent;  // last demand memory read of the line
+  uint64_t demand_data;  // and its read data, with its error
+  int demand_error;
   int marked;           // index of the prefetch that marks the line, or -1
   int victim_events;    // evicted-unused events owed for the line as a victim
   int *prefetch_list;
@@ -134,10 +142,11 @@ typedef struct {
   int late_merged;
   int data_returned;
   int data_error;
+  uint64_t data_cycle;
   int stale;  // taken before an engine reset, so its fill done is discarded
   uint64_t stale_cycle;
   int hinted;
-  int outcome;  // first use or evicted unused once the mark is gone
+
   uint64_t taken;
 } prefetch_t;
 
@@ -145,7 +154,7 @@ typedef struct {
 typedef struct {
   uint64_t line;
   int is_event;
-  int prefetch;  // for an observation, a prefetch of the line that was filling or marked
+  int prefetch;  // for an observation, the prefetch MSHR that the read may have retried on, or -1
 } pairing_t;
 
 // TALLIES
@@ -249,7 +258,7 @@ void handshake_start(void);
 void *grow(void *array, int *capacity, int count, size_t size);
 line_state_t *line_state(uint64_t line);
 line_state_t *line_find(uint64_t line);
-void line_left(line_state_t *state);
+void line_left(line_state_t *state, uint64_t after);
 uint32_t line_bank(uint64_t line);
 uint32_t line_set(uint64_t line);
 void line_initial(uint64_t line, line_data_t *data);
@@ -282,7 +291,7 @@ void ports_end_cycle(void);
 // ENGINE SIDE
 void engine_reset_state(void);
 int prefetch_for_memory_read(uint64_t line, int kind);
-void prefetch_data_returned(int index, int error);
+void prefetch_data_returned(int index, int error, uint64_t cycle);
 void pairing_add(uint64_t line, int is_event, int prefetch);
 int engine_final_check(void);
 void engine_flush_done(void);

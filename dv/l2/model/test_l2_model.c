@@ -66,12 +66,15 @@ static value_t mixed(const value_t *low, const value_t *high) {
 
 static uint64_t addr_of(uint64_t line) { return line << 6 | 0x18; }
 
-// Lines of one bank and set, the first n of them
+// The n-th line after the given one in its bank and set
 static uint64_t same_set(uint64_t line, int n) {
   uint64_t step = (uint64_t)L2_BANKS * L2_SETS;
-  uint64_t other = line + step * (uint64_t)n;
+  uint64_t other = line;
   // Stepping by banks times sets keeps the set but can move the bank
-  while (line_bank(other) != line_bank(line) || line_set(other) != line_set(line)) other += step;
+  for (int found = 0; found < n;) {
+    other += step;
+    if (line_bank(other) == line_bank(line) && line_set(other) == line_set(line)) found++;
+  }
   return other;
 }
 
@@ -1351,6 +1354,598 @@ static void test_random_order(void) {
          injected_stale, caught);
 }
 
+// BEHAVIOURAL L2
+// A transaction-level L2 that follows the outcome tables with random port
+// timing. The model must accept every run of it, and must flag each planted
+// fault: a dirty victim dropped, a fill done lost to a late merge, first use
+// reported by a write-back hit, an install that drops a mark silently, and a
+// second MSHR for one line.
+enum { FAULT_NONE, FAULT_DROP_DIRTY, FAULT_LATE_MERGE_DEBT, FAULT_WB_FIRST_USE, FAULT_INSTALL_MARK,
+       FAULT_SECOND_MSHR, FAULTS };
+
+#define EMU_POOL (2 * (L2_WAYS + 3))
+#define EMU_QUEUE 256
+#define EMU_CYCLES 30000
+
+typedef struct {
+  int valid;
+  int dirty;
+  int marked;
+  int source;
+  uint64_t line;
+  uint64_t used;
+  value_t data;
+} emu_way_t;
+
+typedef struct {
+  int valid;
+  int prefetch;  // kind for the prefetch limit and the memory read
+  int owes;
+  int source;
+  int sent;
+  int data_in;
+  int error;
+  int targets;
+  int target_port[L2_TARGETS];
+  uint32_t target_id[L2_TARGETS];
+  uint64_t line;
+  uint64_t due;
+  value_t data;
+} emu_mshr_t;
+
+typedef struct {
+  int valid;
+  int sent;
+  uint64_t line;
+  uint64_t due;
+  value_t data;
+} emu_wb_t;
+
+typedef struct {
+  int port;
+  int op;
+  int observed;
+  uint32_t id;
+  uint64_t line;
+  value_t data;
+} emu_request_t;
+
+typedef struct {
+  int kind;
+  int source;
+  int victim_valid;
+  uint64_t line;
+  uint64_t victim;
+} emu_event_t;
+
+typedef struct {
+  uint64_t line;
+  int kind;
+} emu_observation_t;
+
+typedef struct {
+  int op;
+  int error;
+  uint32_t id;
+  value_t data;
+} emu_response_t;
+
+typedef struct {
+  uint64_t line;
+  int fill;
+  int source;
+} emu_prefetch_t;
+
+typedef struct {
+  int fault;
+  int faults_planted;
+  emu_way_t ways[L2_BANKS][L2_SETS][L2_WAYS];
+  emu_mshr_t mshrs[L2_BANKS][L2_MSHRS];
+  emu_wb_t wbs[L2_BANKS][L2_WB_ENTRIES];
+  int hint_waiting[L2_BANKS];
+  uint64_t hint_line[L2_BANKS];
+  uint64_t pool[EMU_POOL];
+  value_t memory[EMU_POOL];
+  emu_request_t waiting[EMU_QUEUE];  // input and retry queue, oldest first
+  int waiting_count;
+  emu_event_t events[EMU_QUEUE * 4];
+  int event_count;
+  emu_observation_t observations[4];
+  int observation_count;
+  emu_response_t responses[2][EMU_QUEUE];
+  int response_count[2];
+  emu_prefetch_t prefetches[8];
+  int prefetch_count;
+  int outstanding[2][256];  // line index + 1 of each outstanding ID, negative for a write-back
+  uint64_t in_flight[EMU_POOL];  // prefetches of the line the engine still waits for
+  uint32_t next_id[2];
+  uint32_t write_tag;
+  uint64_t stamp;
+} emu_t;
+
+static emu_t emu;
+
+static int emu_index(uint64_t line) {
+  for (int i = 0; i < EMU_POOL; i++)
+    if (emu.pool[i] == line) return i;
+  return -1;
+}
+
+static emu_way_t *emu_set(uint64_t line) { return emu.ways[line_bank(line)][line_set(line)]; }
+
+static emu_way_t *emu_lookup(uint64_t line) {
+  emu_way_t *set = emu_set(line);
+  for (int w = 0; w < L2_WAYS; w++)
+    if (set[w].valid && set[w].line == line) return &set[w];
+  return NULL;
+}
+
+static emu_mshr_t *emu_mshr_of(uint64_t line) {
+  emu_mshr_t *mshrs = emu.mshrs[line_bank(line)];
+  for (int m = 0; m < L2_MSHRS; m++)
+    if (mshrs[m].valid && mshrs[m].line == line) return &mshrs[m];
+  return NULL;
+}
+
+static int emu_wb_of(uint64_t line) {
+  emu_wb_t *wbs = emu.wbs[line_bank(line)];
+  for (int w = 0; w < L2_WB_ENTRIES; w++)
+    if (wbs[w].valid && wbs[w].line == line) return 1;
+  return 0;
+}
+
+static int emu_free_wb(uint64_t line) {
+  emu_wb_t *wbs = emu.wbs[line_bank(line)];
+  for (int w = 0; w < L2_WB_ENTRIES; w++)
+    if (!wbs[w].valid) return w;
+  return -1;
+}
+
+static void emu_event(int kind, uint64_t line, int source, int victim_valid, uint64_t victim) {
+  emu_event_t *event = &emu.events[emu.event_count++];
+  event->kind = kind;
+  event->line = line;
+  event->source = source;
+  event->victim_valid = victim_valid;
+  event->victim = victim;
+}
+
+static void emu_respond(int port, int op, uint32_t id, const value_t *data, int error) {
+  emu_response_t *response = &emu.responses[port][emu.response_count[port]++];
+  response->op = op;
+  response->id = id;
+  response->error = error;
+  if (data != NULL) response->data = *data;
+}
+
+static void emu_observe(emu_request_t *request, int kind) {
+  if (request->observed) return;
+  request->observed = 1;
+  if (emu.observation_count == 4) return;
+  emu.observations[emu.observation_count].line = request->line;
+  emu.observations[emu.observation_count++].kind = kind;
+}
+
+static emu_way_t *emu_victim(uint64_t line) {
+  emu_way_t *set = emu_set(line);
+  emu_way_t *victim = &set[0];
+  for (int w = 0; w < L2_WAYS; w++) {
+    if (!set[w].valid) return &set[w];
+    if (set[w].used < victim->used) victim = &set[w];
+  }
+  return victim;
+}
+
+// Returns 0 when the victim's dirty data has no write-back entry to go to
+static int emu_evict(emu_way_t *victim, int reports_mark) {
+  if (!victim->valid) return 1;
+  if (victim->dirty) {
+    int w = emu_free_wb(victim->line);
+    if (w < 0) return 0;
+    if (emu.fault == FAULT_DROP_DIRTY) {
+      emu.faults_planted++;
+    } else {
+      emu_wb_t *wb = &emu.wbs[line_bank(victim->line)][w];
+      wb->valid = 1;
+      wb->sent = 0;
+      wb->line = victim->line;
+      wb->data = victim->data;
+    }
+  }
+  if (victim->marked) {
+    if (reports_mark)
+      emu_event(FB_EVICTED_UNUSED, victim->line, victim->source, 0, 0);
+    else
+      emu.faults_planted++;
+  }
+  return 1;
+}
+
+static void emu_install(emu_way_t *way, uint64_t line, const value_t *data, int dirty, int marked, int source) {
+  way->valid = 1;
+  way->line = line;
+  way->data = *data;
+  way->dirty = dirty;
+  way->marked = marked;
+  way->source = source;
+  way->used = ++emu.stamp;
+}
+
+// OPS
+// Returns 1 when the request is done, 0 when it retries
+static int emu_read(emu_request_t *request) {
+  uint64_t line = request->line;
+  if (emu_wb_of(line)) {
+    emu_observe(request, TRAIN_MISS);
+    return 0;
+  }
+  emu_mshr_t *mshr = emu_mshr_of(line);
+  if (mshr != NULL && emu.fault == FAULT_SECOND_MSHR && !mshr->prefetch && mshr->sent) {
+    emu.faults_planted++;
+    mshr = NULL;
+  }
+  if (mshr != NULL) {
+    if (mshr->data_in || mshr->targets == L2_TARGETS) {
+      emu_observe(request, mshr->prefetch ? TRAIN_PREFETCH_HIT : TRAIN_MISS);
+      return 0;
+    }
+    emu_observe(request, mshr->prefetch ? TRAIN_PREFETCH_HIT : TRAIN_MISS);
+    if (mshr->prefetch) {
+      emu_event(FB_LATE_MERGE, line, mshr->source, 0, 0);
+      mshr->prefetch = 0;
+      if (emu.fault == FAULT_LATE_MERGE_DEBT && mshr->owes) {
+        emu.faults_planted++;
+        mshr->owes = 0;
+      }
+    }
+    mshr->target_port[mshr->targets] = request->port;
+    mshr->target_id[mshr->targets++] = request->id;
+    return 1;
+  }
+  emu_way_t *way = emu_lookup(line);
+  if (way != NULL) {
+    emu_observe(request, way->marked ? TRAIN_PREFETCH_HIT : TRAIN_HIT);
+    if (way->marked) emu_event(FB_FIRST_USE, line, way->source, 0, 0);
+    way->marked = 0;
+    way->used = ++emu.stamp;
+    emu_respond(request->port, OP_READ, request->id, &way->data, 0);
+    return 1;
+  }
+  emu_observe(request, TRAIN_MISS);
+  emu_mshr_t *mshrs = emu.mshrs[line_bank(line)];
+  for (int m = 0; m < L2_MSHRS; m++) {
+    if (mshrs[m].valid) continue;
+    memset(&mshrs[m], 0, sizeof mshrs[m]);
+    mshrs[m].valid = 1;
+    mshrs[m].line = line;
+    mshrs[m].targets = 1;
+    mshrs[m].target_port[0] = request->port;
+    mshrs[m].target_id[0] = request->id;
+    return 1;
+  }
+  return 0;
+}
+
+static int emu_writeback(emu_request_t *request) {
+  uint64_t line = request->line;
+  if (emu_wb_of(line) || emu_mshr_of(line) != NULL) return 0;
+  emu_way_t *way = emu_lookup(line);
+  if (way != NULL) {
+    way->data = request->data;
+    way->dirty = 1;
+    way->used = ++emu.stamp;
+    if (way->marked && emu.fault == FAULT_WB_FIRST_USE) {
+      emu.faults_planted++;
+      emu_event(FB_FIRST_USE, line, way->source, 0, 0);
+      way->marked = 0;
+    }
+    emu_respond(request->port, OP_WRITEBACK, request->id, NULL, 0);
+    return 1;
+  }
+  emu_way_t *victim = emu_victim(line);
+  if (!emu_evict(victim, emu.fault != FAULT_INSTALL_MARK)) return 0;
+  emu_install(victim, line, &request->data, 1, 0, 0);
+  emu_respond(request->port, OP_WRITEBACK, request->id, NULL, 0);
+  return 1;
+}
+
+static int emu_retry_entry_of(uint64_t line) {
+  for (int i = 0; i < emu.waiting_count; i++)
+    if (emu.waiting[i].line == line && emu.waiting[i].observed) return 1;
+  return 0;
+}
+
+static void emu_prefetch_op(const emu_prefetch_t *prefetch) {
+  uint64_t line = prefetch->line;
+  int bank = (int)line_bank(line);
+  int present = emu_lookup(line) != NULL || emu_mshr_of(line) != NULL || emu_wb_of(line);
+  if (prefetch->fill == FILL_LLC) {
+    if (!present && !emu.hint_waiting[bank]) {
+      emu.hint_waiting[bank] = 1;
+      emu.hint_line[bank] = line;
+    }
+    emu_event(FB_FILL_DONE, line, prefetch->source, 0, 0);
+    return;
+  }
+  int held = 0;
+  int free_mshr = -1;
+  for (int m = 0; m < L2_MSHRS; m++) {
+    if (emu.mshrs[bank][m].valid && emu.mshrs[bank][m].prefetch) held++;
+    if (!emu.mshrs[bank][m].valid) free_mshr = m;
+  }
+  if (present || emu_retry_entry_of(line) || held >= L2_PREFETCH_LIMIT_RESET || free_mshr < 0) {
+    emu_event(FB_FILL_DONE, line, prefetch->source, 0, 0);
+    return;
+  }
+  emu_mshr_t *mshr = &emu.mshrs[bank][free_mshr];
+  memset(mshr, 0, sizeof *mshr);
+  mshr->valid = 1;
+  mshr->prefetch = 1;
+  mshr->owes = 1;
+  mshr->source = prefetch->source;
+  mshr->line = line;
+}
+
+static int emu_fill(emu_mshr_t *mshr) {
+  uint64_t line = mshr->line;
+  if (mshr->error) {
+    for (int t = 0; t < mshr->targets; t++) emu_respond(mshr->target_port[t], OP_READ, mshr->target_id[t], NULL, 1);
+    if (mshr->owes) emu_event(FB_FILL_DONE, line, mshr->source, 0, 0);
+    mshr->valid = 0;
+    return 1;
+  }
+  emu_way_t *victim = emu_victim(line);
+  int victim_valid = victim->valid;
+  uint64_t victim_line = victim->line;
+  if (victim->valid && victim->dirty && emu_free_wb(victim->line) < 0) return 0;
+  emu_way_t saved = *victim;
+  emu_install(victim, line, &mshr->data, 0, mshr->prefetch, mshr->source);
+  for (int t = 0; t < mshr->targets; t++)
+    emu_respond(mshr->target_port[t], OP_READ, mshr->target_id[t], &mshr->data, 0);
+  if (mshr->owes) emu_event(FB_FILL_DONE, line, mshr->source, victim_valid, victim_line);
+  emu_evict(&saved, 1);
+  mshr->valid = 0;
+  return 1;
+}
+
+// PORTS OF ONE CYCLE
+static int emu_errors;
+
+static void emu_check(int result) { emu_errors += result != 0; }
+
+static void emu_memory_side(uint64_t now) {
+  // Write acks, then read data, one each a cycle
+  for (int b = 0; b < L2_BANKS; b++) {
+    for (int w = 0; w < L2_WB_ENTRIES; w++) {
+      emu_wb_t *wb = &emu.wbs[b][w];
+      if (!wb->valid || !wb->sent || wb->due > now) continue;
+      emu_check(apf_l2_model_write_ack((uint32_t)b << ID_ENTRY_BITS | (uint32_t)w));
+      wb->valid = 0;
+      b = L2_BANKS;
+      break;
+    }
+  }
+  for (int b = 0; b < L2_BANKS; b++) {
+    for (int m = 0; m < L2_MSHRS; m++) {
+      emu_mshr_t *mshr = &emu.mshrs[b][m];
+      if (!mshr->valid || !mshr->sent || mshr->data_in || mshr->due > now) continue;
+      mshr->error = random_below(40) == 0;
+      mshr->data = emu.memory[emu_index(mshr->line)];
+      if (mshr->error) mshr->data = pattern(0xBAD);
+      mshr->data_in = 1;
+      emu_check(apf_l2_model_read_data((uint32_t)b << ID_ENTRY_BITS | (uint32_t)m, mshr->data.word, mshr->error));
+      b = L2_BANKS;
+      break;
+    }
+  }
+
+  // One read request and one write request a cycle
+  int sent = 0;
+  for (int b = 0; b < L2_BANKS && !sent; b++) {
+    if (emu.hint_waiting[b]) {
+      emu_check(apf_l2_model_memory_read(emu.hint_line[b], 0, MEM_HINT));
+      emu.hint_waiting[b] = 0;
+      sent = 1;
+      break;
+    }
+    for (int m = 0; m < L2_MSHRS && !sent; m++) {
+      emu_mshr_t *mshr = &emu.mshrs[b][m];
+      if (!mshr->valid || mshr->sent) continue;
+      emu_check(apf_l2_model_memory_read(mshr->line, (uint32_t)b << ID_ENTRY_BITS | (uint32_t)m,
+                                         mshr->prefetch ? MEM_PREFETCH : MEM_DEMAND));
+      mshr->sent = 1;
+      mshr->due = now + 5 + random_below(40);
+      sent = 1;
+    }
+  }
+  sent = 0;
+  for (int b = 0; b < L2_BANKS && !sent; b++) {
+    for (int w = 0; w < L2_WB_ENTRIES && !sent; w++) {
+      emu_wb_t *wb = &emu.wbs[b][w];
+      if (!wb->valid || wb->sent) continue;
+      emu_check(apf_l2_model_memory_write(wb->line, (uint32_t)b << ID_ENTRY_BITS | (uint32_t)w, wb->data.word));
+      emu.memory[emu_index(wb->line)] = wb->data;
+      wb->sent = 1;
+      wb->due = now + 3 + random_below(40);
+      sent = 1;
+    }
+  }
+}
+
+static void emu_outputs(void) {
+  for (int p = 0; p < 2; p++) {
+    if (emu.response_count[p] == 0 || random_below(4) == 0) continue;
+    emu_response_t response = emu.responses[p][0];
+    memmove(&emu.responses[p][0], &emu.responses[p][1], (size_t)--emu.response_count[p] * sizeof response);
+    emu_check(apf_l2_model_response(p, response.op, response.id, response.data.word, response.error));
+    emu.outstanding[p][response.id] = 0;
+  }
+}
+
+static void emu_events_and_observations(void) {
+  if (emu.event_count > 0) {
+    emu_event_t event = emu.events[0];
+    memmove(&emu.events[0], &emu.events[1], (size_t)--emu.event_count * sizeof event);
+    emu_check(apf_l2_model_feedback(event.kind, event.line, event.source, event.victim_valid, event.victim));
+    if (event.kind == FB_FILL_DONE && emu.in_flight[emu_index(event.line)] > 0) emu.in_flight[emu_index(event.line)]--;
+  }
+  int lanes = emu.observation_count < 2 ? emu.observation_count : 2;
+  for (int lane = 0; lane < lanes; lane++) {
+    uint64_t line = emu.observations[lane].line;
+    emu_check(apf_l2_model_train(lane, 0x400000 + 4 * line, addr_of(line), emu.observations[lane].kind, 0));
+  }
+  memmove(&emu.observations[0], &emu.observations[lanes], (size_t)(emu.observation_count - lanes) *
+          sizeof emu.observations[0]);
+  emu.observation_count -= lanes;
+}
+
+static void emu_new_requests(uint32_t uid_base) {
+  for (int p = 0; p < 2; p++) {
+    if (random_below(3) != 0 || emu.waiting_count >= EMU_QUEUE - 2) continue;
+    int index = (int)random_below(EMU_POOL);
+    uint64_t line = emu.pool[index];
+    int op = random_below(4) == 0 ? OP_WRITEBACK : OP_READ;
+    int blocked = 0;
+    int count = 0;
+    for (int id = 0; id < 256; id++) {
+      int held = emu.outstanding[p][id];
+      if (held == 0) continue;
+      count++;
+      if ((held < 0 ? -held : held) - 1 == index && (held < 0 || op == OP_WRITEBACK)) blocked = 1;
+    }
+    if (blocked || count >= 8) continue;
+    uint32_t id = emu.next_id[p]++ & 0xFF;
+    while (emu.outstanding[p][id]) id = emu.next_id[p]++ & 0xFF;
+
+    emu_request_t *request = &emu.waiting[emu.waiting_count++];
+    memset(request, 0, sizeof *request);
+    request->port = p;
+    request->op = op;
+    request->id = id;
+    request->line = line;
+    emu.outstanding[p][id] = op == OP_WRITEBACK ? -(index + 1) : index + 1;
+    if (op == OP_WRITEBACK) {
+      request->data = pattern(uid_base + emu.write_tag++);
+      emu_check(writeback_request(p, id, line, &request->data));
+    } else {
+      emu_check(read_request(p, id, line));
+    }
+  }
+}
+
+static int emu_prefetch_port(int generate) {
+  int ready = emu.prefetch_count < 4;
+  if (ready && generate && random_below(4) == 0) {
+    int index = (int)random_below(EMU_POOL);
+    if (emu.in_flight[index] == 0 || random_below(8) == 0) {
+      emu_prefetch_t *prefetch = &emu.prefetches[emu.prefetch_count++];
+      prefetch->line = emu.pool[index];
+      prefetch->fill = random_below(8) == 0 ? FILL_LLC : FILL_L2;
+      prefetch->source = (int)random_below(4);
+      emu.in_flight[index]++;
+      emu_check(apf_l2_model_prefetch(prefetch->line, prefetch->fill, prefetch->source, 1));
+    }
+  }
+  return ready;
+}
+
+static void emu_process(void) {
+  for (int b = 0; b < L2_BANKS; b++)
+    for (int m = 0; m < L2_MSHRS; m++)
+      if (emu.mshrs[b][m].valid && emu.mshrs[b][m].data_in) emu_fill(&emu.mshrs[b][m]);
+
+  int kept = 0;
+  for (int i = 0; i < emu.waiting_count; i++) {
+    emu_request_t *request = &emu.waiting[i];
+    int done = request->op == OP_READ ? emu_read(request) : emu_writeback(request);
+    if (!done) emu.waiting[kept++] = *request;
+  }
+  emu.waiting_count = kept;
+
+  if (emu.prefetch_count > 0) {
+    emu_prefetch_t prefetch = emu.prefetches[0];
+    memmove(&emu.prefetches[0], &emu.prefetches[1], (size_t)--emu.prefetch_count * sizeof prefetch);
+    emu_prefetch_op(&prefetch);
+  }
+}
+
+static int emu_busy(void) {
+  if (emu.waiting_count || emu.event_count || emu.observation_count || emu.prefetch_count) return 1;
+  if (emu.response_count[0] || emu.response_count[1]) return 1;
+  for (int b = 0; b < L2_BANKS; b++) {
+    if (emu.hint_waiting[b]) return 1;
+    for (int m = 0; m < L2_MSHRS; m++)
+      if (emu.mshrs[b][m].valid) return 1;
+    for (int w = 0; w < L2_WB_ENTRIES; w++)
+      if (emu.wbs[b][w].valid) return 1;
+  }
+  return 0;
+}
+
+static void emu_cycle(int generate, int prefetch_open) {
+  uint64_t now = lm.cycle;
+  emu_outputs();
+  emu_memory_side(now);
+  emu_events_and_observations();
+  if (generate) emu_new_requests((uint32_t)emu.fault << 24);
+  int ready = emu_prefetch_port(generate && prefetch_open) && prefetch_open;
+  emu_check(apf_l2_model_prefetch_ready(ready));
+  emu_process();
+  emu_check(apf_l2_model_end_cycle());
+}
+
+// Runs the L2 with one fault or none and returns the rules the model found broken
+static int emu_run(int fault, uint64_t seed) {
+  memset(&emu, 0, sizeof emu);
+  emu.fault = fault;
+  random_state = seed;
+  emu_errors = 0;
+  start();
+  for (int i = 0; i < EMU_POOL; i++) {
+    emu.pool[i] = same_set(0x40000 + 5 * (uint64_t)(i & 1), i / 2);
+    emu.memory[i] = initial(emu.pool[i]);
+  }
+
+  for (int c = 0; c < EMU_CYCLES; c++) emu_cycle(1, 1);
+  for (int c = 0; c < 2000 && emu_busy(); c++) emu_cycle(0, 1);
+
+  // Flush: every valid way is walked, dirty lines written and marks reported
+  emu_check(flush_command());
+  for (int b = 0; b < L2_BANKS; b++)
+    for (int s = 0; s < L2_SETS; s++)
+      for (int w = 0; w < L2_WAYS; w++) {
+        emu_way_t *way = &emu.ways[b][s][w];
+        while (way->valid && !emu_evict(way, 1)) emu_cycle(0, 0);
+        way->valid = 0;
+      }
+  for (int c = 0; c < 2000 && emu_busy(); c++) emu_cycle(0, 0);
+  for (int c = 0; c < WALK_CYCLES; c++) emu_cycle(0, 0);
+  emu_check(status_read(0));
+  idle(20);
+  emu_check(apf_l2_model_final_check());
+  return emu_errors + apf_l2_model_errors();
+}
+
+static void test_behavioural(void) {
+  static const char *const names[FAULTS] = {"no fault", "dirty victim dropped", "fill done lost to a late merge",
+                                            "first use from a write-back hit", "install drops a mark silently",
+                                            "second MSHR for one line"};
+  for (uint64_t seed = 1; seed <= 3; seed++) {
+    int errors = emu_run(FAULT_NONE, seed * 0x9E3779B97F4A7C15ull);
+    char name[96];
+    snprintf(name, sizeof name, "behavioural L2, seed %llu: every outcome accepted", (unsigned long long)seed);
+    expect_true(errors == 0, name);
+    if (errors) printf("  %d flagged, last: %s\n", errors, apf_l2_model_last_error());
+  }
+  for (int fault = 1; fault < FAULTS; fault++) {
+    int errors = emu_run(fault, 0x5151ull + (uint64_t)fault);
+    char name[96];
+    snprintf(name, sizeof name, "behavioural L2: %s flagged", names[fault]);
+    expect_true(emu.faults_planted > 0 && errors > 0, name);
+    printf("behavioural L2, %s: planted %d times, %d rules broken\n", names[fault], emu.faults_planted, errors);
+  }
+}
+
 // SWEEP AFTER RESET
 static void test_sweep(void) {
   apf_l2_model_reset(SEED);
@@ -1381,6 +1976,7 @@ int main(void) {
   test_counters();
   test_drain();
   test_random_order();
+  test_behavioural();
   test_sweep();
   printf("l2 model self-test: %d passed, %d failed\n", passed, failed);
   return failed != 0;
