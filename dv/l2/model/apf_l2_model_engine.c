@@ -519,7 +519,7 @@ int engine_final_check(void) {
   // Every prefetch-hit observation needs its event, except one of a read that
   // retried on a filling prefetch MSHR whose mark went elsewhere. Events
   // without an observation are allowed only as far as observations dropped.
-  qsort(lm.pairings, (size_t)lm.pairing_count, sizeof *lm.pairings, pairing_order);
+  if (lm.pairing_count > 1) qsort(lm.pairings, (size_t)lm.pairing_count, sizeof *lm.pairings, pairing_order);
   int unmatched = 0;
   for (int first = 0, last; first < lm.pairing_count; first = last) {
     int events = 0;
