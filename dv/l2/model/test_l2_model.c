@@ -1380,6 +1380,7 @@ typedef struct {
 typedef struct {
   int valid;
   int prefetch;  // kind for the prefetch limit and the memory read
+  int allocated_by_prefetch;
   int owes;
   int source;
   int sent;
@@ -1405,6 +1406,7 @@ typedef struct {
   int port;
   int op;
   int observed;
+  int missed;
   uint32_t id;
   uint64_t line;
   value_t data;
@@ -1461,7 +1463,11 @@ typedef struct {
   uint32_t next_id[2];
   uint32_t write_tag;
   uint64_t stamp;
+  uint32_t counters[COUNTERS];
 } emu_t;
+
+enum { EC_READS, EC_HITS, EC_MISSES, EC_MERGES, EC_LATE_MERGES, EC_WRITEBACKS, EC_WRITEBACK_MISSES, EC_RETRIES,
+       EC_PREFETCHES, EC_DROPS, EC_FILLS, EC_HINTS, EC_DIRTY, EC_ERRORS, EC_OBSERVATION_DROPS };
 
 static emu_t emu;
 
@@ -1521,7 +1527,10 @@ static void emu_respond(int port, int op, uint32_t id, const value_t *data, int 
 static void emu_observe(emu_request_t *request, int kind) {
   if (request->observed) return;
   request->observed = 1;
-  if (emu.observation_count == 4) return;
+  if (emu.observation_count == 4) {
+    emu.counters[EC_OBSERVATION_DROPS]++;
+    return;
+  }
   emu.observations[emu.observation_count].line = request->line;
   emu.observations[emu.observation_count++].kind = kind;
 }
@@ -1590,7 +1599,9 @@ static int emu_read(emu_request_t *request) {
       return 0;
     }
     emu_observe(request, mshr->prefetch ? TRAIN_PREFETCH_HIT : TRAIN_MISS);
+    emu.counters[EC_MERGES]++;
     if (mshr->prefetch) {
+      emu.counters[EC_LATE_MERGES]++;
       emu_event(FB_LATE_MERGE, line, mshr->source, 0, 0);
       mshr->prefetch = 0;
       if (emu.fault == FAULT_LATE_MERGE_DEBT && mshr->owes) {
@@ -1604,6 +1615,7 @@ static int emu_read(emu_request_t *request) {
   }
   emu_way_t *way = emu_lookup(line);
   if (way != NULL) {
+    if (!request->observed) emu.counters[EC_HITS]++;
     emu_observe(request, way->marked ? TRAIN_PREFETCH_HIT : TRAIN_HIT);
     if (way->marked) emu_event(FB_FIRST_USE, line, way->source, 0, 0);
     way->marked = 0;
@@ -1611,10 +1623,12 @@ static int emu_read(emu_request_t *request) {
     emu_respond(request->port, OP_READ, request->id, &way->data, 0);
     return 1;
   }
+  int first = !request->observed;
   emu_observe(request, TRAIN_MISS);
   emu_mshr_t *mshrs = emu.mshrs[line_bank(line)];
   for (int m = 0; m < L2_MSHRS; m++) {
     if (mshrs[m].valid) continue;
+    if (first) emu.counters[EC_MISSES]++;
     memset(&mshrs[m], 0, sizeof mshrs[m]);
     mshrs[m].valid = 1;
     mshrs[m].line = line;
@@ -1642,6 +1656,8 @@ static int emu_writeback(emu_request_t *request) {
     emu_respond(request->port, OP_WRITEBACK, request->id, NULL, 0);
     return 1;
   }
+  if (!request->missed) emu.counters[EC_WRITEBACK_MISSES]++;
+  request->missed = 1;
   emu_way_t *victim = emu_victim(line);
   if (!emu_evict(victim, emu.fault != FAULT_INSTALL_MARK)) return 0;
   emu_install(victim, line, &request->data, 1, 0, 0);
@@ -1663,6 +1679,8 @@ static void emu_prefetch_op(const emu_prefetch_t *prefetch) {
     if (!present && !emu.hint_waiting[bank]) {
       emu.hint_waiting[bank] = 1;
       emu.hint_line[bank] = line;
+    } else {
+      emu.counters[EC_DROPS]++;
     }
     emu_event(FB_FILL_DONE, line, prefetch->source, 0, 0);
     return;
@@ -1674,6 +1692,7 @@ static void emu_prefetch_op(const emu_prefetch_t *prefetch) {
     if (!emu.mshrs[bank][m].valid) free_mshr = m;
   }
   if (present || emu_retry_entry_of(line) || held >= L2_PREFETCH_LIMIT_RESET || free_mshr < 0) {
+    emu.counters[EC_DROPS]++;
     emu_event(FB_FILL_DONE, line, prefetch->source, 0, 0);
     return;
   }
@@ -1681,6 +1700,7 @@ static void emu_prefetch_op(const emu_prefetch_t *prefetch) {
   memset(mshr, 0, sizeof *mshr);
   mshr->valid = 1;
   mshr->prefetch = 1;
+  mshr->allocated_by_prefetch = 1;
   mshr->owes = 1;
   mshr->source = prefetch->source;
   mshr->line = line;
@@ -1699,6 +1719,7 @@ static int emu_fill(emu_mshr_t *mshr) {
   uint64_t victim_line = victim->line;
   if (victim->valid && victim->dirty && emu_free_wb(victim->line) < 0) return 0;
   emu_way_t saved = *victim;
+  if (mshr->allocated_by_prefetch) emu.counters[EC_FILLS]++;
   emu_install(victim, line, &mshr->data, 0, mshr->prefetch, mshr->source);
   for (int t = 0; t < mshr->targets; t++)
     emu_respond(mshr->target_port[t], OP_READ, mshr->target_id[t], &mshr->data, 0);
@@ -1733,6 +1754,7 @@ static void emu_memory_side(uint64_t now) {
       mshr->data = emu.memory[emu_index(mshr->line)];
       if (mshr->error) mshr->data = pattern(0xBAD);
       mshr->data_in = 1;
+      emu.counters[EC_ERRORS] += mshr->error != 0;
       emu_check(apf_l2_model_read_data((uint32_t)b << ID_ENTRY_BITS | (uint32_t)m, mshr->data.word, mshr->error));
       b = L2_BANKS;
       break;
@@ -1744,6 +1766,7 @@ static void emu_memory_side(uint64_t now) {
   for (int b = 0; b < L2_BANKS && !sent; b++) {
     if (emu.hint_waiting[b]) {
       emu_check(apf_l2_model_memory_read(emu.hint_line[b], 0, MEM_HINT));
+      emu.counters[EC_HINTS]++;
       emu.hint_waiting[b] = 0;
       sent = 1;
       break;
@@ -1764,6 +1787,7 @@ static void emu_memory_side(uint64_t now) {
       emu_wb_t *wb = &emu.wbs[b][w];
       if (!wb->valid || wb->sent) continue;
       emu_check(apf_l2_model_memory_write(wb->line, (uint32_t)b << ID_ENTRY_BITS | (uint32_t)w, wb->data.word));
+      emu.counters[EC_DIRTY]++;
       emu.memory[emu_index(wb->line)] = wb->data;
       wb->sent = 1;
       wb->due = now + 3 + random_below(40);
@@ -1824,6 +1848,7 @@ static void emu_new_requests(uint32_t uid_base) {
     request->id = id;
     request->line = line;
     emu.outstanding[p][id] = op == OP_WRITEBACK ? -(index + 1) : index + 1;
+    emu.counters[op == OP_WRITEBACK ? EC_WRITEBACKS : EC_READS]++;
     if (op == OP_WRITEBACK) {
       request->data = pattern(uid_base + emu.write_tag++);
       emu_check(writeback_request(p, id, line, &request->data));
@@ -1843,6 +1868,7 @@ static int emu_prefetch_port(int generate) {
       prefetch->fill = random_below(8) == 0 ? FILL_LLC : FILL_L2;
       prefetch->source = (int)random_below(4);
       emu.in_flight[index]++;
+      emu.counters[EC_PREFETCHES]++;
       emu_check(apf_l2_model_prefetch(prefetch->line, prefetch->fill, prefetch->source, 1));
     }
   }
@@ -1923,6 +1949,9 @@ static int emu_run(int fault, uint64_t seed) {
   emu_check(status_read(0));
   idle(20);
   emu_check(apf_l2_model_final_check());
+
+  // Every counter as the L2 counted it
+  for (int c = 0; c < COUNTERS; c++) emu_check(reg_read(0x100u + 4u * (uint32_t)c, emu.counters[c]));
   return emu_errors + apf_l2_model_errors();
 }
 
@@ -1937,6 +1966,9 @@ static void test_behavioural(void) {
     expect_true(errors == 0, name);
     if (errors) printf("  %d flagged, last: %s\n", errors, apf_l2_model_last_error());
   }
+  expect_flag(reg_read(0x100, emu.counters[EC_READS] + 1), "behavioural L2: reads counter one too high");
+  expect_flag(reg_read(0x120, emu.counters[EC_PREFETCHES] - 1), "behavioural L2: prefetches counter one too low");
+  expect_flag(reg_read(0x124, emu.counters[EC_DROPS] + 1), "behavioural L2: drops counter one too high");
   for (int fault = 1; fault < FAULTS; fault++) {
     int errors = emu_run(fault, 0x5151ull + (uint64_t)fault);
     char name[96];
