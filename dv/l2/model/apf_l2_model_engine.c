@@ -47,6 +47,8 @@ static int prefetch_find(uint64_t line, int fill, int state, int fresh_only) {
   return -1;
 }
 
+static void stale_filled(int index);
+
 void engine_reset_state(void) {
   lm.prefetch_count = 0;
   lm.owing = 0;
@@ -136,10 +138,15 @@ void prefetch_data_returned(int index, int error, uint64_t cycle) {
   prefetch->data_cycle = cycle;
   if (!error) tally_add(T_PREFETCH_FILLS);
   if (!prefetch->stale || prefetch->state != PF_MSHR) return;
-
-  // Its fill done is discarded, but the fill installs the line marked as usual
   if (lm.stale_waiting > 0) lm.stale_waiting--;
-  if (error || prefetch->late_merged) {
+  stale_filled(index);
+}
+
+// The fill done of a prefetch from before the engine reset is discarded, but
+// its fill installs the line marked as usual
+static void stale_filled(int index) {
+  prefetch_t *prefetch = &lm.prefetches[index];
+  if (prefetch->data_error || prefetch->late_merged) {
     prefetch_set_state(index, PF_FINISHED);
     return;
   }
@@ -159,9 +166,12 @@ void apf_l2_model_engine_reset(void) {
     prefetch->stale = 1;
     prefetch->stale_cycle = lm.cycle;
     lm.owing--;
-    lm.stale_waiting++;
     tally_add(T_STALE);
     if (prefetch->state == PF_MSHR) tally_add(T_STALE_READS);
+    if (prefetch->state == PF_MSHR && prefetch->data_returned)
+      stale_filled(p);
+    else
+      lm.stale_waiting++;
   }
 }
 
@@ -173,7 +183,7 @@ void engine_drain_done(void) {
   for (int p = 0; p < lm.prefetch_count; p++) {
     prefetch_t *prefetch = &lm.prefetches[p];
     if (!prefetch->stale || !owes_fill_done(prefetch)) continue;
-    if (prefetch->state == PF_MSHR) {
+    if (prefetch->state == PF_MSHR && !prefetch->data_returned) {
       l2_fail("drain ended while line 0x%llx, taken before the engine reset, waits for memory",
               (unsigned long long)prefetch->line);
       continue;
@@ -225,26 +235,42 @@ static int fill_done_owner(uint64_t line, int source, int victim_valid) {
 static void fill_done(uint64_t line, int source, int victim_valid, uint64_t victim_line) {
   int index = fill_done_owner(line, source, victim_valid);
   if (index < 0) {
+    // One that leaves in the first cycle of the engine's reset may escape the discard
     int stale = -1;
-    const line_state_t *owner = line_find(line);
-    for (int i = 0; owner != NULL && i < owner->prefetch_list_count && stale < 0; i++) {
-      const prefetch_t *prefetch = &lm.prefetches[owner->prefetch_list[i]];
-      if (prefetch->stale && owes_fill_done(prefetch)) stale = owner->prefetch_list[i];
+    int escapes = 0;
+    for (int p = lm.prefetch_count - 1; p >= 0 && stale < 0; p--) {
+      const prefetch_t *prefetch = &lm.prefetches[p];
+      if (prefetch->line != line || !prefetch->stale) continue;
+      if (prefetch->stale_cycle == lm.cycle && prefetch->source == source) {
+        stale = p;
+        escapes = 1;
+      } else if (owes_fill_done(prefetch)) {
+        stale = p;
+      }
     }
-    if (stale < 0 || lm.prefetches[stale].stale_cycle != lm.cycle) {
+    if (!escapes) {
       l2_fail(stale >= 0 ? "fill done of line 0x%llx, taken before the engine reset, is sent"
                          : "fill done of line 0x%llx with no prefetch owing one",
               (unsigned long long)line);
       return;
     }
-
-    // One that leaves in the first cycle of the engine's reset may escape the discard
     index = stale;
-    lm.prefetches[index].stale = 0;
-    lm.stale_waiting--;
+    prefetch_t *escaped = &lm.prefetches[index];
+    line_state_t *state = line_state(line);
+    if (escaped->state == PF_TAKEN || (escaped->state == PF_MSHR && !escaped->data_returned)) lm.stale_waiting--;
+    if (state->marked == index) state->marked = -1;
+    if (escaped->state == PF_MARKED || escaped->state == PF_FINISHED) {
+      escaped->state = PF_MSHR;
+      state->prefetch_list =
+          grow(state->prefetch_list, &state->prefetch_list_capacity, state->prefetch_list_count, sizeof(int));
+      int listed_already = 0;
+      for (int i = 0; i < state->prefetch_list_count; i++) listed_already |= state->prefetch_list[i] == index;
+      if (!listed_already) state->prefetch_list[state->prefetch_list_count++] = index;
+    }
+    escaped->stale = 0;
     lm.owing++;
     lm.tally[T_STALE]--;
-    if (lm.prefetches[index].state == PF_MSHR) lm.tally[T_STALE_READS]--;
+    if (escaped->state == PF_MSHR) lm.tally[T_STALE_READS]--;
   }
   prefetch_t *prefetch = &lm.prefetches[index];
 
@@ -471,14 +497,6 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
 }
 
 int engine_owes_fill_done(void) { return lm.owing > 0; }
-
-// A prefetch from before the engine reset whose MSHR still waits for its data
-int engine_waits_for_memory(void) {
-  if (lm.stale_waiting == 0) return 0;
-  for (int r = 0; r < lm.read_count; r++)
-    if (lm.reads[r].prefetch >= 0 && lm.prefetches[lm.reads[r].prefetch].stale) return 1;
-  return 0;
-}
 
 // FLUSH AND FINAL CHECKS
 static int pairing_order(const void *a, const void *b) {

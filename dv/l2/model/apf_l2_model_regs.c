@@ -68,7 +68,9 @@ void registers_reset(void) {
 }
 
 void registers_end_cycle(void) {
-  if (lm.held_clear_cycle == lm.cycle && (engine_owes_fill_done() || engine_waits_for_memory()))
+  // A prefetch taken in the cycle of the read is not counted
+  int taken_now = lm.prefetch_cycle == lm.cycle;
+  if (lm.held_clear_cycle == lm.cycle && lm.owing > taken_now)
     l2_fail("STATUS prefetch held clear while a prefetch owes its fill done");
   if (!engine_owes_fill_done()) lm.limit_peak = lm.prefetch_limit;
   memcpy(lm.history[lm.cycle & (HISTORY - 1)], lm.tally, sizeof lm.tally);

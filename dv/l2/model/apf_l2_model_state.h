@@ -298,7 +298,6 @@ void engine_flush_done(void);
 void engine_end_cycle(void);
 void engine_drain_done(void);
 int engine_owes_fill_done(void);
-int engine_waits_for_memory(void);
 
 // REGISTERS
 int flush_check_intake(void);

@@ -1382,6 +1382,7 @@ typedef struct {
   int prefetch;  // kind for the prefetch limit and the memory read
   int allocated_by_prefetch;
   int owes;
+  int discarded;  // owed a fill done at an engine reset
   int source;
   int sent;
   int data_in;
@@ -1464,10 +1465,13 @@ typedef struct {
   uint32_t write_tag;
   uint64_t stamp;
   uint32_t counters[COUNTERS];
+  int engine_reset_left;
+  int flushing;
 } emu_t;
 
 enum { EC_READS, EC_HITS, EC_MISSES, EC_MERGES, EC_LATE_MERGES, EC_WRITEBACKS, EC_WRITEBACK_MISSES, EC_RETRIES,
-       EC_PREFETCHES, EC_DROPS, EC_FILLS, EC_HINTS, EC_DIRTY, EC_ERRORS, EC_OBSERVATION_DROPS };
+       EC_PREFETCHES, EC_DROPS, EC_FILLS, EC_HINTS, EC_DIRTY, EC_ERRORS, EC_OBSERVATION_DROPS, EC_AGE_OUTS,
+       EC_DISCARDS };
 
 static emu_t emu;
 
@@ -1725,6 +1729,7 @@ static int emu_fill(emu_mshr_t *mshr) {
     emu_respond(mshr->target_port[t], OP_READ, mshr->target_id[t], &mshr->data, 0);
   if (mshr->owes) emu_event(FB_FILL_DONE, line, mshr->source, victim_valid, victim_line);
   emu_evict(&saved, 1);
+  mshr->discarded = 0;
   mshr->valid = 0;
   return 1;
 }
@@ -1908,16 +1913,66 @@ static int emu_busy(void) {
   return 0;
 }
 
+// The engine forgets its prefetches: queued ones go without a fill done, and
+// owed or queued fill dones are discarded
+static void emu_engine_reset(void) {
+  emu.counters[EC_DROPS] += (uint32_t)emu.prefetch_count;
+  emu.prefetch_count = 0;
+  for (int b = 0; b < L2_BANKS; b++) {
+    for (int m = 0; m < L2_MSHRS; m++) {
+      emu_mshr_t *mshr = &emu.mshrs[b][m];
+      if (!mshr->valid || !mshr->owes) continue;
+      mshr->owes = 0;
+      mshr->discarded = 1;
+      emu.counters[EC_DISCARDS]++;
+    }
+  }
+  int kept = 0;
+  for (int i = 0; i < emu.event_count; i++) {
+    if (emu.events[i].kind == FB_FILL_DONE)
+      emu.counters[EC_DISCARDS]++;
+    else
+      emu.events[kept++] = emu.events[i];
+  }
+  emu.event_count = kept;
+  memset(emu.in_flight, 0, sizeof emu.in_flight);
+}
+
+static int emu_draining(void) {
+  if (emu.engine_reset_left > 0) return 1;
+  for (int b = 0; b < L2_BANKS; b++)
+    for (int m = 0; m < L2_MSHRS; m++)
+      if (emu.mshrs[b][m].valid && emu.mshrs[b][m].discarded) return 1;
+  return 0;
+}
+
+static int emu_held(void) {
+  if (emu.prefetch_count > 0) return 1;
+  for (int i = 0; i < emu.event_count; i++)
+    if (emu.events[i].kind == FB_FILL_DONE) return 1;
+  for (int b = 0; b < L2_BANKS; b++)
+    for (int m = 0; m < L2_MSHRS; m++)
+      if (emu.mshrs[b][m].valid && emu.mshrs[b][m].owes) return 1;
+  return 0;
+}
+
 static void emu_cycle(int generate, int prefetch_open) {
   uint64_t now = lm.cycle;
+  if (emu.engine_reset_left > 0) apf_l2_model_engine_reset();
+  if (now % 97 == 0) {
+    uint32_t status = (uint32_t)emu.flushing | (emu_draining() ? 4u : 0u) | (emu_held() ? 8u : 0u);
+    emu_check(apf_l2_model_apb_read(0x018, status, 0));
+  }
   emu_outputs();
   emu_memory_side(now);
   emu_events_and_observations();
   if (generate) emu_new_requests((uint32_t)emu.fault << 24);
-  int ready = emu_prefetch_port(generate && prefetch_open) && prefetch_open;
+  int open = prefetch_open && !emu_draining();
+  int ready = emu_prefetch_port(generate && open) && open;
   emu_check(apf_l2_model_prefetch_ready(ready));
   emu_process();
   emu_check(apf_l2_model_end_cycle());
+  if (emu.engine_reset_left > 0) emu.engine_reset_left--;
 }
 
 // Runs the L2 with one fault or none and returns the rules the model found broken
@@ -1932,11 +1987,18 @@ static int emu_run(int fault, uint64_t seed) {
     emu.memory[i] = initial(emu.pool[i]);
   }
 
-  for (int c = 0; c < EMU_CYCLES; c++) emu_cycle(1, 1);
+  for (int c = 0; c < EMU_CYCLES; c++) {
+    if (c % 10000 == 5000) {
+      emu.engine_reset_left = 3;
+      emu_engine_reset();
+    }
+    emu_cycle(1, 1);
+  }
   for (int c = 0; c < 2000 && emu_busy(); c++) emu_cycle(0, 1);
 
   // Flush: every valid way is walked, dirty lines written and marks reported
   emu_check(flush_command());
+  emu.flushing = 1;
   for (int b = 0; b < L2_BANKS; b++)
     for (int s = 0; s < L2_SETS; s++)
       for (int w = 0; w < L2_WAYS; w++) {
@@ -1946,6 +2008,7 @@ static int emu_run(int fault, uint64_t seed) {
       }
   for (int c = 0; c < 2000 && emu_busy(); c++) emu_cycle(0, 0);
   for (int c = 0; c < WALK_CYCLES; c++) emu_cycle(0, 0);
+  emu.flushing = 0;
   emu_check(status_read(0));
   idle(20);
   emu_check(apf_l2_model_final_check());
