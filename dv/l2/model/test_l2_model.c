@@ -1975,6 +1975,58 @@ static void emu_cycle(int generate, int prefetch_open) {
   if (emu.engine_reset_left > 0) emu.engine_reset_left--;
 }
 
+// Intake stops, queued prefetches are dropped, the L2 empties, every valid way
+// is walked, and busy clears once the walk could have ended
+static void emu_flush(void) {
+  uint64_t start_cycle = lm.cycle + 1;
+  emu_check(apf_l2_model_apb_write(0x014, 1, 0xF, 0));
+  emu_check(apf_l2_model_prefetch_ready(0));
+  emu_check(apf_l2_model_end_cycle());
+  emu.flushing = 1;
+  for (int i = 0; i < emu.prefetch_count; i++) {
+    emu.counters[EC_DROPS]++;
+    emu_event(FB_FILL_DONE, emu.prefetches[i].line, emu.prefetches[i].source, 0, 0);
+  }
+  emu.prefetch_count = 0;
+  for (int c = 0; c < 4000 && emu.waiting_count; c++) emu_cycle(0, 0);
+  for (int b = 0; b < L2_BANKS; b++)
+    for (int m = 0; m < L2_MSHRS; m++)
+      while (emu.mshrs[b][m].valid) emu_cycle(0, 0);
+  for (int b = 0; b < L2_BANKS; b++)
+    for (int s = 0; s < L2_SETS; s++)
+      for (int w = 0; w < L2_WAYS; w++) {
+        emu_way_t *way = &emu.ways[b][s][w];
+        while (way->valid && !emu_evict(way, 1)) emu_cycle(0, 0);
+        way->valid = 0;
+      }
+  for (int c = 0; c < 4000 && emu_busy(); c++) emu_cycle(0, 0);
+  while (lm.cycle < start_cycle + WALK_CYCLES) emu_cycle(0, 0);
+  emu.flushing = 0;
+}
+
+// The L2 and every neighbour are reset, and memory keeps the writes it took
+static void emu_l2_reset(void) {
+  value_t memory[EMU_POOL];
+  uint64_t pool[EMU_POOL];
+  memcpy(memory, emu.memory, sizeof memory);
+  memcpy(pool, emu.pool, sizeof pool);
+  int fault = emu.fault;
+  int planted = emu.faults_planted;
+  memset(&emu, 0, sizeof emu);
+  memcpy(emu.memory, memory, sizeof memory);
+  memcpy(emu.pool, pool, sizeof pool);
+  emu.fault = fault;
+  emu.faults_planted = planted;
+  for (int c = 0; c < 2; c++) {
+    apf_l2_model_l2_reset();
+    emu_check(apf_l2_model_end_cycle());
+  }
+  for (int c = 0; c < L2_SWEEP_CYCLES; c++) {
+    emu_check(apf_l2_model_prefetch_ready(0));
+    emu_check(apf_l2_model_end_cycle());
+  }
+}
+
 // Runs the L2 with one fault or none and returns the rules the model found broken
 static int emu_run(int fault, uint64_t seed) {
   memset(&emu, 0, sizeof emu);
@@ -1987,28 +2039,19 @@ static int emu_run(int fault, uint64_t seed) {
     emu.memory[i] = initial(emu.pool[i]);
   }
 
+  // Engine resets, a flush and a reset of the L2 in mid-traffic
   for (int c = 0; c < EMU_CYCLES; c++) {
     if (c % 10000 == 5000) {
       emu.engine_reset_left = 3;
       emu_engine_reset();
     }
+    if (c == 12000) emu_flush();
+    if (c == 22000) emu_l2_reset();
     emu_cycle(1, 1);
   }
   for (int c = 0; c < 2000 && emu_busy(); c++) emu_cycle(0, 1);
 
-  // Flush: every valid way is walked, dirty lines written and marks reported
-  emu_check(flush_command());
-  emu.flushing = 1;
-  for (int b = 0; b < L2_BANKS; b++)
-    for (int s = 0; s < L2_SETS; s++)
-      for (int w = 0; w < L2_WAYS; w++) {
-        emu_way_t *way = &emu.ways[b][s][w];
-        while (way->valid && !emu_evict(way, 1)) emu_cycle(0, 0);
-        way->valid = 0;
-      }
-  for (int c = 0; c < 2000 && emu_busy(); c++) emu_cycle(0, 0);
-  for (int c = 0; c < WALK_CYCLES; c++) emu_cycle(0, 0);
-  emu.flushing = 0;
+  emu_flush();
   emu_check(status_read(0));
   idle(20);
   emu_check(apf_l2_model_final_check());
