@@ -50,10 +50,10 @@ model-test:
 # The L2 model likewise, at both sizes
 l2-model-test:
 	@mkdir -p $(BUILD)/l2/model
-	gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/l2/model $(L2_MODEL_SOURCES) dv/l2/model/test_l2_model.c \
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -Idv/l2/model $(L2_MODEL_SOURCES) dv/l2/model/test_l2_model.c \
 	  -o $(BUILD)/l2/model/test_l2_model
 	$(BUILD)/l2/model/test_l2_model
-	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Isw -Idv/l2/model $(L2_MODEL_SOURCES) \
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Idv/l2/model $(L2_MODEL_SOURCES) \
 	  dv/l2/model/test_l2_model.c -o $(BUILD)/l2/model/test_l2_model_small
 	$(BUILD)/l2/model/test_l2_model_small
 

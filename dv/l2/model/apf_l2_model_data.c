@@ -87,7 +87,6 @@ void versions_prune(line_state_t *state, uint64_t oldest_read) {
   state->version_count = kept;
 }
 
-
 // At the end of a flush every write-back taken before it is in place, so
 // memory must hold one of the last of them
 int versions_settled(line_state_t *state, const line_data_t *data, uint64_t flush_start) {
