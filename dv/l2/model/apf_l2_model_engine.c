@@ -66,7 +66,8 @@ int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
   line &= LINE_MASK;
   (void)conf;
   intake_closed("prefetch");
-  if (lm.engine_in_reset) l2_fail("prefetch of line 0x%llx taken while the engine is in reset", (unsigned long long)line);
+  if (lm.engine_in_reset)
+    l2_fail("prefetch of line 0x%llx taken while the engine is in reset", (unsigned long long)line);
   engine_drain_done();
   if (lm.prefetch_cycle == lm.cycle) l2_fail("second prefetch taken in one cycle");
   lm.prefetch_cycle = lm.cycle;

@@ -275,7 +275,8 @@ static void test_memory(void) {
   expect_flag(apf_l2_model_memory_read(line + 1, read_id(line, 2), MEM_DEMAND), "memory: read ID reused");
   expect_flag(apf_l2_model_memory_read(line + 1, read_id(line + 1, 0) ^ (1u << ID_ENTRY_BITS), MEM_DEMAND),
               "memory: read ID of another bank");
-  expect_flag(apf_l2_model_memory_read(line + 2, read_id(line + 2, 0) | 1u << (ID_ENTRY_BITS + L2_BANK_BITS), MEM_DEMAND),
+  uint32_t wide_id = read_id(line + 2, 0) | 1u << (ID_ENTRY_BITS + L2_BANK_BITS);
+  expect_flag(apf_l2_model_memory_read(line + 2, wide_id, MEM_DEMAND),
               "memory: read ID with bits above bank and entry");
   expect_flag(apf_l2_model_memory_write(line, read_id(line, 0), value.word), "memory: write while read outstanding");
   expect_flag(apf_l2_model_read_data(read_id(line, 3) + 7, value.word, 0), "memory: read data with no read");
@@ -1219,9 +1220,14 @@ static void test_random_order(void) {
   int caught = 0;
   uint32_t ack_due[RANDOM_LINES] = {0};
 
+  uint32_t write_ids[RANDOM_LINES];
+
   start();
   memset(slots, 0, sizeof slots);
-  for (int l = 0; l < RANDOM_LINES; l++) current[l] = initial(base + (uint64_t)l);
+  for (int l = 0; l < RANDOM_LINES; l++) {
+    current[l] = initial(base + (uint64_t)l);
+    write_ids[l] = read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES);
+  }
 
   for (int c = 0; c < RANDOM_CYCLES + 32; c++) {
     uint64_t now = lm.cycle;
@@ -1229,7 +1235,7 @@ static void test_random_order(void) {
     // Write acks of evictions
     for (int l = 0; l < RANDOM_LINES; l++) {
       if (ack_due[l] && ack_due[l] == (uint32_t)now) {
-        false_flags += apf_l2_model_write_ack(read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES));
+        false_flags += apf_l2_model_write_ack(write_ids[l]);
         ack_due[l] = 0;
       }
     }
@@ -1271,7 +1277,7 @@ static void test_random_order(void) {
     // Dirty evictions of the current value
     int evict = (int)random_below(64);
     if (evict < RANDOM_LINES && !ack_due[evict]) {
-      false_flags += apf_l2_model_memory_write(base + (uint64_t)evict, read_id(base + (uint64_t)evict, (uint32_t)evict % L2_WB_ENTRIES),
+      false_flags += apf_l2_model_memory_write(base + (uint64_t)evict, write_ids[evict],
                                                current[evict].word);
       ack_due[evict] = (uint32_t)now + 1 + random_below(8);
     }
@@ -1330,7 +1336,7 @@ static void test_random_order(void) {
 
   idle(16);
   for (int l = 0; l < RANDOM_LINES; l++) {
-    if (ack_due[l]) false_flags += apf_l2_model_write_ack(read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES));
+    if (ack_due[l]) false_flags += apf_l2_model_write_ack(write_ids[l]);
   }
   cycle();
 
@@ -1338,9 +1344,9 @@ static void test_random_order(void) {
   ready_level = 0;
   false_flags += flush_command();
   for (int l = 0; l < RANDOM_LINES; l++) {
-    false_flags += apf_l2_model_memory_write(base + (uint64_t)l, read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES), current[l].word);
+    false_flags += apf_l2_model_memory_write(base + (uint64_t)l, write_ids[l], current[l].word);
     cycle();
-    false_flags += apf_l2_model_write_ack(read_id(base + (uint64_t)l, (uint32_t)l % L2_WB_ENTRIES));
+    false_flags += apf_l2_model_write_ack(write_ids[l]);
   }
   idle(WALK_CYCLES);
   false_flags += status_read(0);
