@@ -24,12 +24,23 @@ static int listed(const prefetch_t *prefetch) {
   return prefetch->state != PF_FINISHED || (prefetch->fill == FILL_LLC && !prefetch->hinted);
 }
 
+// A finished record is used again once no list, read or engine reset of this
+// cycle refers to it
+static void prefetch_recycle(int index) {
+  const prefetch_t *prefetch = &lm.prefetches[index];
+  if (prefetch->state != PF_FINISHED || listed(prefetch) || prefetch->reading) return;
+  if (prefetch->stale && prefetch->stale_cycle == lm.cycle) return;
+  lm.free_prefetches = grow(lm.free_prefetches, &lm.free_capacity, lm.free_count, sizeof(int));
+  lm.free_prefetches[lm.free_count++] = index;
+}
+
 static void prefetch_set_state(int index, int next) {
   prefetch_t *prefetch = &lm.prefetches[index];
   int was_owing = owes_fill_done(prefetch) && !prefetch->stale;
   prefetch->state = next;
   lm.owing += (owes_fill_done(prefetch) && !prefetch->stale) - was_owing;
   if (!listed(prefetch)) line_list_remove(prefetch->line, index);
+  prefetch_recycle(index);
 }
 
 // Oldest prefetch of the line in the given state, counting only fresh ones when asked
@@ -51,6 +62,7 @@ static void stale_filled(int index);
 
 void engine_reset_state(void) {
   lm.prefetch_count = 0;
+  lm.free_count = 0;
   lm.owing = 0;
   lm.pairing_count = 0;
   lm.stale_waiting = 0;
@@ -72,9 +84,18 @@ int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
   if (lm.prefetch_cycle == lm.cycle) l2_fail("second prefetch taken in one cycle");
   lm.prefetch_cycle = lm.cycle;
 
-  lm.prefetches = grow(lm.prefetches, &lm.prefetch_capacity, lm.prefetch_count, sizeof *lm.prefetches);
-  prefetch_t *prefetch = &lm.prefetches[lm.prefetch_count++];
+  int index;
+  if (lm.free_count > 0) {
+    index = lm.free_prefetches[--lm.free_count];
+  } else {
+    lm.prefetches = grow(lm.prefetches, &lm.prefetch_capacity, lm.prefetch_count, sizeof *lm.prefetches);
+    index = lm.prefetch_count++;
+    lm.prefetches[index].generation = 0;
+  }
+  prefetch_t *prefetch = &lm.prefetches[index];
+  uint32_t generation = prefetch->generation + 1;
   memset(prefetch, 0, sizeof *prefetch);
+  prefetch->generation = generation;
   prefetch->line = line;
   prefetch->fill = fill ? FILL_LLC : FILL_L2;
   prefetch->source = source & 3;
@@ -84,7 +105,7 @@ int apf_l2_model_prefetch(uint64_t line, int fill, int source, int conf) {
   line_state_t *state = line_state(line);
   state->prefetch_list =
       grow(state->prefetch_list, &state->prefetch_list_capacity, state->prefetch_list_count, sizeof(int));
-  state->prefetch_list[state->prefetch_list_count++] = lm.prefetch_count - 1;
+  state->prefetch_list[state->prefetch_list_count++] = index;
   tally_add(T_PREFETCHES);
   return lm.failed_now;
 }
@@ -100,6 +121,7 @@ int prefetch_for_memory_read(uint64_t line, int kind) {
         return -1;
       }
       prefetch_set_state(index, PF_MSHR);
+      lm.prefetches[index].reading = 1;
       tally_add(T_PREFETCH_READS);
       if (lm.prefetches[index].stale) tally_add(T_STALE_READS);
       return index;
@@ -127,6 +149,7 @@ int prefetch_for_memory_read(uint64_t line, int kind) {
         return -1;
       }
       prefetch_set_state(index, PF_MSHR);
+      lm.prefetches[index].reading = 1;
       tally_add(T_PREFETCH_READS);
       return index;
   }
@@ -137,7 +160,9 @@ void prefetch_data_returned(int index, int error, uint64_t cycle) {
   prefetch->data_returned = 1;
   prefetch->data_error = error;
   prefetch->data_cycle = cycle;
+  prefetch->reading = 0;
   if (!error) tally_add(T_PREFETCH_FILLS);
+  prefetch_recycle(index);
   if (!prefetch->stale || prefetch->state != PF_MSHR) return;
   if (lm.stale_waiting > 0) lm.stale_waiting--;
   stale_filled(index);
@@ -279,22 +304,24 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
   // of the same line and source was waiting. This one names a victim, so it is
   // the fill's, and the earlier one was a drop's.
   line_state_t *state = line_state(line);
-  if (victim_valid && prefetch->state == PF_TAKEN && state->twin > 0 &&
-      lm.prefetches[state->twin - 1].source == prefetch->source) {
-    const prefetch_t *filled = &lm.prefetches[state->twin - 1];
+  if (victim_valid && prefetch->state == PF_TAKEN && state->twin && state->twin_source == prefetch->source) {
     state->twin = 0;
     tally_add(prefetch->fill == FILL_L2 ? T_L2_DROPS : T_LLC_ENDS);
     prefetch_set_state(index, PF_FINISHED);
     if (victim_line == line || line_bank(victim_line) != line_bank(line) || line_set(victim_line) != line_set(line))
       l2_fail("fill done of line 0x%llx names victim 0x%llx outside its set", (unsigned long long)line,
               (unsigned long long)victim_line);
-    line_left(line_state(victim_line), filled->data_cycle);
+    line_left(line_state(victim_line), state->twin_data_cycle);
     return;
   }
   if (!victim_valid && prefetch->state == PF_MSHR && prefetch->data_returned) {
     for (int i = 0; i < state->prefetch_list_count; i++) {
       const prefetch_t *other = &lm.prefetches[state->prefetch_list[i]];
-      if (other->state == PF_TAKEN && !other->stale && other->source == source) state->twin = index + 1;
+      if (other->state == PF_TAKEN && !other->stale && other->source == source) {
+        state->twin = 1;
+        state->twin_source = source;
+        state->twin_data_cycle = prefetch->data_cycle;
+      }
     }
   }
 
@@ -333,6 +360,7 @@ static void fill_done(uint64_t line, int source, int victim_valid, uint64_t vict
   if (prefetch->state == PF_MSHR && !prefetch->late_merged) {
     state->filled_at = lm.cycle;
     state->filled_prefetch = index;
+    state->filled_generation = prefetch->generation;
   }
   prefetch_set_state(index, marks ? PF_MARKED : PF_FINISHED);
   if (marks) {
@@ -368,6 +396,7 @@ static void late_merge(uint64_t line, int source) {
     for (int r = 0; r < lm.read_count; r++) {
       if (lm.reads[r].line == line && lm.reads[r].prefetch < 0) {
         lm.reads[r].prefetch = index;
+        prefetch->reading = 1;
         outstanding = 1;
       }
     }
@@ -375,7 +404,7 @@ static void late_merge(uint64_t line, int source) {
       prefetch_data_returned(index, state->demand_error, state->demand_data);
   }
   tally_add(T_LATE_MERGES);
-  pairing_add(line, 1, -1);
+  pairing_add(line, 1, -1, 0);
 }
 
 static void mark_event(int kind, uint64_t line, int source) {
@@ -390,7 +419,7 @@ static void mark_event(int kind, uint64_t line, int source) {
             prefetch->source);
   if (kind == FB_FIRST_USE) {
     if (state->victim_events) l2_fail("first use of line 0x%llx after it was a victim", (unsigned long long)line);
-    pairing_add(line, 1, -1);
+    pairing_add(line, 1, -1, 0);
   } else {
     line_left(state, prefetch->data_cycle);
     state->left_unused = 1;
@@ -429,12 +458,13 @@ int apf_l2_model_feedback(int kind, uint64_t line, int source, int victim_valid,
 // A late merge or first use and the prefetch-hit observation of the same
 // demand leave by different queues, so both are kept and matched line by line
 // at the end
-void pairing_add(uint64_t line, int is_event, int prefetch) {
+void pairing_add(uint64_t line, int is_event, int prefetch, uint32_t generation) {
   lm.pairings = grow(lm.pairings, &lm.pairing_capacity, lm.pairing_count, sizeof *lm.pairings);
   pairing_t *pairing = &lm.pairings[lm.pairing_count++];
   pairing->line = line;
   pairing->is_event = is_event;
   pairing->prefetch = prefetch;
+  pairing->generation = generation;
 }
 
 int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large_page) {
@@ -478,17 +508,22 @@ int apf_l2_model_train(int lane, uint64_t pc, uint64_t addr, int kind, int large
       uint64_t line = (addr >> 6) & LINE_MASK;
       const line_state_t *state = line_state(line);
       int filling = -1;
+      uint32_t generation = 0;
       for (int i = 0; i < state->prefetch_list_count && filling < 0; i++) {
         const prefetch_t *prefetch = &lm.prefetches[state->prefetch_list[i]];
         if ((prefetch->state == PF_MSHR && prefetch->data_returned && !prefetch->late_merged) ||
-            (prefetch->state == PF_MARKED && prefetch->stale))
+            (prefetch->state == PF_MARKED && prefetch->stale)) {
           filling = state->prefetch_list[i];
+          generation = prefetch->generation;
+        }
       }
       if (filling < 0 && state->filled_at != NEVER && taken <= state->filled_at &&
-          lm.cycle <= state->filled_at + RETRY_OBSERVED_CYCLES)
+          lm.cycle <= state->filled_at + RETRY_OBSERVED_CYCLES) {
         filling = state->filled_prefetch;
+        generation = state->filled_generation;
+      }
       tally_add(T_PREFETCH_HIT_OBSERVED);
-      pairing_add(line, 0, filling);
+      pairing_add(line, 0, filling, generation);
       break;
     }
     default:
@@ -548,7 +583,8 @@ int engine_final_check(void) {
       const pairing_t *pairing = &lm.pairings[last];
       if (pairing->is_event)
         events++;
-      else if (pairing->prefetch >= 0 && lm.prefetches[pairing->prefetch].state != PF_MARKED)
+      else if (pairing->prefetch >= 0 && (lm.prefetches[pairing->prefetch].generation != pairing->generation ||
+                                          lm.prefetches[pairing->prefetch].state != PF_MARKED))
         optional++;
       else
         needing++;

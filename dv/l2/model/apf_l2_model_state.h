@@ -93,7 +93,10 @@ typedef struct {
   int left_unused;      // and it was an evicted-unused event
   uint64_t filled_at;   // fill done of the last prefetch MSHR that filled as a prefetch
   int filled_prefetch;
-  int twin;             // filled prefetch + 1 whose fill done may have been a dropped twin's
+  uint32_t filled_generation;
+  int twin;             // a filled prefetch's fill done may have been a dropped twin's
+  int twin_source;
+  uint64_t twin_data_cycle;
   uint64_t demand_sent;  // last demand memory read of the line
   uint64_t demand_data;  // and its read data, with its error
   int demand_error;
@@ -146,6 +149,8 @@ typedef struct {
   int stale;  // taken before an engine reset, so its fill done is discarded
   uint64_t stale_cycle;
   int hinted;
+  int reading;          // a memory read of it waits for data
+  uint32_t generation;  // counts the reuses of the record
 
   uint64_t taken;
 } prefetch_t;
@@ -155,6 +160,7 @@ typedef struct {
   uint64_t line;
   int is_event;
   int prefetch;  // for an observation, the prefetch MSHR that the read may have retried on, or -1
+  uint32_t generation;
 } pairing_t;
 
 // TALLIES
@@ -220,6 +226,9 @@ typedef struct {
   prefetch_t *prefetches;
   int prefetch_count;
   int prefetch_capacity;
+  int *free_prefetches;  // finished records that nothing refers to
+  int free_count;
+  int free_capacity;
   pairing_t *pairings;
   int pairing_count;
   int pairing_capacity;
@@ -292,7 +301,7 @@ void ports_end_cycle(void);
 void engine_reset_state(void);
 int prefetch_for_memory_read(uint64_t line, int kind);
 void prefetch_data_returned(int index, int error, uint64_t cycle);
-void pairing_add(uint64_t line, int is_event, int prefetch);
+void pairing_add(uint64_t line, int is_event, int prefetch, uint32_t generation);
 int engine_final_check(void);
 void engine_flush_done(void);
 void engine_end_cycle(void);
