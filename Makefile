@@ -8,7 +8,7 @@ FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 
-.PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal
+.PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal model
 
 ci: lint elab formal test mutants coverage
 
@@ -71,6 +71,31 @@ formal:
 # The rows' tests must pass on the unchanged design, on the testbenches that `make test` builds
 mutants: sim-build $(UNIT_TESTS:%=$(BUILD)/unit/%/sim)
 	bash dv/mutants/run.sh
+
+# MURPHI MODELS (outside CI)
+# Every model in dv/murphi runs with its own limit of five minutes, and only rumur's
+# no-error verdict passes. The progress lines stay in the log.
+MURPHI_MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
+MURPHI_LIMIT := 300
+MURPHI_PROGRESS := states explored in\|liveness constraints proved in\|constraints remaining
+
+.PHONY: rumur-install $(MURPHI_MODELS:%=murphi-%)
+model: $(MURPHI_MODELS:%=murphi-%)
+	@test -n "$(MURPHI_MODELS)" || { echo "model: no Murphi model in dv/murphi"; exit 1; }
+
+rumur-install:
+	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
+
+$(MURPHI_MODELS:%=murphi-%): murphi-%: rumur-install
+	@mkdir -p $(BUILD)/murphi
+	rumur --threads 2 --colour off --output $(BUILD)/murphi/$*.c dv/murphi/$*.m
+	gcc -O2 -mcx16 -pthread -o $(BUILD)/murphi/$* $(BUILD)/murphi/$*.c
+	@status=0; timeout $(MURPHI_LIMIT) $(BUILD)/murphi/$* > $(BUILD)/murphi/$*.log 2>&1 || status=$$?; \
+	  grep -v '$(MURPHI_PROGRESS)' $(BUILD)/murphi/$*.log; \
+	  if [ $$status -eq 124 ]; then echo "$*: time limit of $(MURPHI_LIMIT) s reached"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then echo "$*: verifier exited with status $$status"; exit 1; fi
+	@grep -q '^[[:space:]]*No error found\.$$' $(BUILD)/murphi/$*.log || \
+	  { echo "$*: no error-free verdict from rumur"; exit 1; }
 
 # TRACES (outside CI: needs the RISC-V toolchain, unicorn and pyelftools)
 traces:

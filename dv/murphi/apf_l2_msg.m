@@ -1,0 +1,1068 @@
+-- SIZES
+const
+  PORT_COUNT: 2;
+  ID_COUNT: 2;               -- IDs a port
+  REQUEST_LIMIT: 3;          -- outstanding requests of both ports together
+  LINE_COUNT: 3;             -- every line maps to the one set
+  WAY_COUNT: 2;
+  MSHR_COUNT: 2;
+  TARGET_COUNT: 2;
+  WB_ENTRY_COUNT: 1;
+  WB_SLOT_COUNT: 1;
+  RETRY_COUNT: 2;
+  PREFETCH_MSHR_LIMIT: 1;
+  ENGINE_CAP: 2;             -- prefetches the engine keeps in flight
+
+type
+  Port: scalarset(PORT_COUNT);
+  Id: scalarset(ID_COUNT);
+  Line: scalarset(LINE_COUNT);
+  Way: scalarset(WAY_COUNT);
+  Mshr: scalarset(MSHR_COUNT);
+  WbEntry: scalarset(WB_ENTRY_COUNT);
+  -- Data is kept relative to the line's latest write: 0 is the latest value and 1 the
+  -- other one. Two values are enough to tell a lost or stale write, and a write-back of
+  -- a new value flips every copy of the line, so no state differs by naming alone.
+  Value: 0..1;
+  TargetIndex: 0..TARGET_COUNT - 1;
+  TargetCount: 0..TARGET_COUNT;
+  RetryIndex: 0..RETRY_COUNT - 1;
+  RetryCount: 0..RETRY_COUNT;
+
+  Op: enum { READ, WRITEBACK };
+  Level: enum { FILL_L2, FILL_LLC };
+  Blocker: enum { BLOCK_INSTALL, BLOCK_MSHR, BLOCK_TARGETS, BLOCK_WB_ENTRY, BLOCK_NO_MSHR,
+                  BLOCK_NO_WB_ENTRY };
+  WbPhase: enum { WB_SLOT, WB_SENT };
+  FlushState: enum { FLUSH_IDLE, FLUSH_DRAIN, FLUSH_WALK, FLUSH_ACKS };
+
+  Request: record
+    busy: boolean;
+    op: Op;
+    line: Line;
+    data: Value;                        -- write-back data
+    allowed: array[Value] of boolean;   -- values a read may return
+  end;
+
+  Target: record
+    port: Port;
+    id: Id;
+  end;
+
+  MshrState: record
+    valid: boolean;
+    line: Line;
+    prefetch: boolean;                  -- prefetch kind and mark, cleared by a late merge
+    owes: boolean;                      -- owes a fill done
+    count: TargetCount;
+    target: array[TargetIndex] of Target;
+  end;
+
+  WayState: record
+    valid: boolean;
+    line: Line;
+    dirty: boolean;
+    prefetched: boolean;
+    data: Value;
+  end;
+
+  WbState: record
+    valid: boolean;
+    line: Line;
+    phase: WbPhase;
+    data: Value;                        -- only while the data slot is held
+  end;
+
+  RetryEntry: record
+    port: Port;
+    id: Id;
+    blocker: Blocker;
+    mshr: Mshr;
+    entry: WbEntry;
+  end;
+
+  PrefetchRequest: record
+    valid: boolean;
+    line: Line;
+    level: Level;
+  end;
+
+  ReadRequest: record
+    valid: boolean;
+    line: Line;
+    prefetch: boolean;
+  end;
+
+  HintRequest: record
+    valid: boolean;
+    line: Line;
+  end;
+
+  ReadData: record
+    valid: boolean;
+    line: Line;
+    failed: boolean;
+    data: Value;
+  end;
+
+  MemoryWrite: record
+    valid: boolean;
+    line: Line;
+    data: Value;
+  end;
+
+var
+  -- UPSTREAM AND ENGINE
+  request: array[Port] of array[Id] of Request;
+  inFlight: array[Line] of boolean;
+
+  -- BANK
+  way: array[Way] of WayState;
+  mshr: array[Mshr] of MshrState;
+  wb: array[WbEntry] of WbState;
+  retry: array[RetryIndex] of RetryEntry;
+  retryCount: RetryCount;
+  prefetchQueue: PrefetchRequest;
+  flush: FlushState;
+  walked: array[Way] of boolean;
+
+  -- MEMORY CHANNELS AND MEMORY
+  readRequest: array[Mshr] of ReadRequest;
+  hint: HintRequest;
+  readData: array[Mshr] of ReadData;
+  memoryWrite: array[WbEntry] of MemoryWrite;   -- taken by the memory, not yet acked
+  writeAck: array[WbEntry] of boolean;
+  memory: array[Line] of Value;
+
+  -- REFERENCE
+  useLeft: array[Line] of boolean;   -- a prefetch of the line may still report its use
+
+-- LOOKUPS
+function InCache(x: Line): boolean;
+begin
+  return exists w: Way do way[w].valid & way[w].line = x endexists;
+end;
+
+function InMshr(x: Line): boolean;
+begin
+  return exists m: Mshr do mshr[m].valid & mshr[m].line = x endexists;
+end;
+
+function InWbEntry(x: Line): boolean;
+begin
+  return exists e: WbEntry do wb[e].valid & wb[e].line = x endexists;
+end;
+
+function InRetry(x: Line): boolean;
+begin
+  return exists k: RetryIndex do
+    k < retryCount & request[retry[k].port][retry[k].id].line = x
+  endexists;
+end;
+
+function MshrFree(): boolean;
+begin
+  return exists m: Mshr do !mshr[m].valid endexists;
+end;
+
+function PrefetchMshrs(): 0..MSHR_COUNT;
+var count: 0..MSHR_COUNT;
+begin
+  count := 0;
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].prefetch then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function WbFree(): boolean;
+var slots: 0..WB_ENTRY_COUNT;
+begin
+  slots := 0;
+  for e: WbEntry do
+    if wb[e].valid & wb[e].phase = WB_SLOT then
+      slots := slots + 1;
+    endif;
+  endfor;
+  return slots < WB_SLOT_COUNT & exists e: WbEntry do !wb[e].valid endexists;
+end;
+
+-- Any way may be the victim while an invalid way is taken first; this covers every
+-- replacement order.
+function VictimAllowed(w: Way): boolean;
+begin
+  return !way[w].valid | forall v: Way do way[v].valid endforall;
+end;
+
+function VictimWaits(w: Way): boolean;
+begin
+  return way[w].valid & way[w].dirty & !WbFree();
+end;
+
+function Eligible(k: RetryIndex): boolean;
+begin
+  if k >= retryCount then
+    return false;
+  endif;
+  switch retry[k].blocker
+  case BLOCK_INSTALL:
+    return true;
+  case BLOCK_MSHR, BLOCK_TARGETS:
+    return !mshr[retry[k].mshr].valid;
+  case BLOCK_WB_ENTRY:
+    return !wb[retry[k].entry].valid;
+  case BLOCK_NO_MSHR:
+    return MshrFree();
+  case BLOCK_NO_WB_ENTRY:
+    return WbFree();
+  endswitch;
+  return false;
+end;
+
+function AnyEligible(): boolean;
+begin
+  return exists k: RetryIndex do Eligible(k) endexists;
+end;
+
+function OldestEligible(k: RetryIndex): boolean;
+begin
+  return Eligible(k) & forall j: RetryIndex do j >= k | !Eligible(j) endforall;
+end;
+
+function OwnWriteback(p: Port; x: Line): boolean;
+begin
+  return exists j: Id do
+    request[p][j].busy & request[p][j].op = WRITEBACK & request[p][j].line = x
+  endexists;
+end;
+
+function OwnRead(p: Port; x: Line): boolean;
+begin
+  return exists j: Id do
+    request[p][j].busy & request[p][j].op = READ & request[p][j].line = x
+  endexists;
+end;
+
+function InFlightCount(): 0..LINE_COUNT;
+var count: 0..LINE_COUNT;
+begin
+  count := 0;
+  for x: Line do
+    if inFlight[x] then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function Outstanding(): 0..PORT_COUNT * ID_COUNT;
+var count: 0..PORT_COUNT * ID_COUNT;
+begin
+  count := 0;
+  for p: Port do
+    for i: Id do
+      if request[p][i].busy then count := count + 1; endif;
+    endfor;
+  endfor;
+  return count;
+end;
+
+function Intake(): boolean;
+begin
+  return flush = FLUSH_IDLE & retryCount < RETRY_COUNT & !AnyEligible()
+       & Outstanding() < REQUEST_LIMIT;
+end;
+
+-- RESPONSES AND EVENTS
+procedure Respond(p: Port; i: Id; op: Op; failed: boolean; data: Value);
+begin
+  alias r: request[p][i] do
+    if !r.busy then
+      error "response for an ID with nothing outstanding";
+    endif;
+    if r.op != op then
+      error "response of the wrong kind";
+    endif;
+    if op = READ & !failed & !r.allowed[data] then
+      error "read returned data that the order rules do not allow";
+    endif;
+    undefine r;
+    r.busy := false;
+  end;
+end;
+
+procedure FillDone(x: Line);
+begin
+  if !inFlight[x] then
+    error "fill done for a line with no prefetch taken";
+  endif;
+  inFlight[x] := false;
+end;
+
+-- Late merge, first use or evicted unused
+procedure UseEvent(x: Line);
+begin
+  if !useLeft[x] then
+    error "second use event for one prefetch";
+  endif;
+  useLeft[x] := false;
+end;
+
+-- A write-back of a new value takes effect. Every copy of the line is renamed, and every
+-- read of the line still out may return the new value as well as the ones it allowed.
+procedure Commit(x: Line; v: Value);
+var keep: boolean;
+begin
+  if v = 0 then
+    return;
+  endif;
+  memory[x] := 1 - memory[x];
+  for w: Way do
+    if way[w].valid & way[w].line = x then way[w].data := 1 - way[w].data; endif;
+  endfor;
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x & wb[e].phase = WB_SLOT then
+      wb[e].data := 1 - wb[e].data;
+    endif;
+    if memoryWrite[e].valid & memoryWrite[e].line = x then
+      memoryWrite[e].data := 1 - memoryWrite[e].data;
+    endif;
+  endfor;
+  for m: Mshr do
+    if readData[m].valid & readData[m].line = x & !readData[m].failed then
+      readData[m].data := 1 - readData[m].data;
+    endif;
+  endfor;
+  for p: Port do
+    for i: Id do
+      if request[p][i].busy & request[p][i].line = x then
+        if request[p][i].op = WRITEBACK then
+          request[p][i].data := 1 - request[p][i].data;
+        else
+          keep := request[p][i].allowed[0];
+          request[p][i].allowed[0] := true;
+          request[p][i].allowed[1] := keep;
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
+-- RETRY QUEUE
+procedure Enqueue(p: Port; i: Id; fromRetry: boolean; slot: RetryIndex; blocker: Blocker);
+var k: RetryIndex;
+begin
+  if fromRetry then
+    k := slot;
+  else
+    if retryCount = RETRY_COUNT then
+      error "retry queue overflow";
+    endif;
+    k := retryCount;
+    retryCount := retryCount + 1;
+  endif;
+  undefine retry[k];
+  retry[k].port := p;
+  retry[k].id := i;
+  retry[k].blocker := blocker;
+end;
+
+procedure EnqueueOnMshr(p: Port; i: Id; fromRetry: boolean; slot: RetryIndex; blocker: Blocker;
+                        m: Mshr);
+var k: RetryIndex;
+begin
+  Enqueue(p, i, fromRetry, slot, blocker);
+  if fromRetry then k := slot; else k := retryCount - 1; endif;
+  retry[k].mshr := m;
+end;
+
+procedure EnqueueOnEntry(p: Port; i: Id; fromRetry: boolean; slot: RetryIndex; e: WbEntry);
+var k: RetryIndex;
+begin
+  Enqueue(p, i, fromRetry, slot, BLOCK_WB_ENTRY);
+  if fromRetry then k := slot; else k := retryCount - 1; endif;
+  retry[k].entry := e;
+end;
+
+procedure Dequeue(slot: RetryIndex);
+begin
+  for k: RetryIndex do
+    if k >= slot & k + 1 < retryCount then
+      retry[k] := retry[k + 1];
+    endif;
+  endfor;
+  retryCount := retryCount - 1;
+  undefine retry[retryCount];
+end;
+
+procedure Finished(fromRetry: boolean; slot: RetryIndex);
+begin
+  if fromRetry then
+    Dequeue(slot);
+  endif;
+end;
+
+-- BANK ACTIONS
+procedure SendRead(m: Mshr; x: Line; prefetch: boolean);
+begin
+  if InWbEntry(x) then
+    error "read and write of one line outstanding together";
+  endif;
+  if readRequest[m].valid | readData[m].valid then
+    error "two memory reads with one ID";
+  endif;
+  readRequest[m].valid := true;
+  readRequest[m].line := x;
+  readRequest[m].prefetch := prefetch;
+end;
+
+-- A dirty victim takes a write-back entry, so WbFree() must hold.
+procedure Evict(w: Way);
+var done: boolean;
+begin
+  if way[w].valid then
+    if way[w].prefetched then
+      UseEvent(way[w].line);
+    endif;
+    if way[w].dirty then
+      done := false;
+      for e: WbEntry do
+        if !done & !wb[e].valid then
+          wb[e].valid := true;
+          wb[e].line := way[w].line;
+          wb[e].phase := WB_SLOT;
+          wb[e].data := way[w].data;
+          done := true;
+        endif;
+      endfor;
+      if !done then
+        error "dirty victim without a write-back entry";
+      endif;
+    endif;
+  endif;
+  undefine way[w];
+  way[w].valid := false;
+end;
+
+procedure Read(p: Port; i: Id; fromRetry: boolean; slot: RetryIndex);
+var x: Line;
+    done: boolean;
+begin
+  x := request[p][i].line;
+
+  -- Hit
+  for w: Way do
+    if way[w].valid & way[w].line = x then
+      if way[w].prefetched then
+        UseEvent(x);
+        way[w].prefetched := false;
+      endif;
+      Respond(p, i, READ, false, way[w].data);
+      Finished(fromRetry, slot);
+      return;
+    endif;
+  endfor;
+
+  -- Merge or retry on the MSHR
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].line = x then
+      if mshr[m].count < TARGET_COUNT then
+        mshr[m].target[mshr[m].count].port := p;
+        mshr[m].target[mshr[m].count].id := i;
+        mshr[m].count := mshr[m].count + 1;
+        if mshr[m].prefetch then
+          UseEvent(x);
+          mshr[m].prefetch := false;
+        endif;
+        Finished(fromRetry, slot);
+      else
+        EnqueueOnMshr(p, i, fromRetry, slot, BLOCK_TARGETS, m);
+      endif;
+      return;
+    endif;
+  endfor;
+
+  -- Line held until the write ack
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x then
+      EnqueueOnEntry(p, i, fromRetry, slot, e);
+      return;
+    endif;
+  endfor;
+
+  -- Miss
+  done := false;
+  for m: Mshr do
+    if !done & !mshr[m].valid then
+      undefine mshr[m];
+      mshr[m].valid := true;
+      mshr[m].line := x;
+      mshr[m].prefetch := false;
+      mshr[m].owes := false;
+      mshr[m].count := 1;
+      mshr[m].target[0].port := p;
+      mshr[m].target[0].id := i;
+      SendRead(m, x, false);
+      done := true;
+    endif;
+  endfor;
+  if done then
+    Finished(fromRetry, slot);
+  else
+    Enqueue(p, i, fromRetry, slot, BLOCK_NO_MSHR);
+  endif;
+end;
+
+-- Lookup shared by a new write-back and its re-issue
+procedure WritebackLookup(p: Port; i: Id; fromRetry: boolean; slot: RetryIndex;
+                          var handled: boolean);
+var x: Line;
+    v: Value;
+begin
+  x := request[p][i].line;
+  v := request[p][i].data;
+  handled := true;
+
+  -- Hit
+  for w: Way do
+    if way[w].valid & way[w].line = x then
+      way[w].data := v;
+      way[w].dirty := true;
+      Commit(x, v);
+      Respond(p, i, WRITEBACK, false, 0);
+      Finished(fromRetry, slot);
+      return;
+    endif;
+  endfor;
+
+  -- Wait for the fill or the ack
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].line = x then
+      EnqueueOnMshr(p, i, fromRetry, slot, BLOCK_MSHR, m);
+      return;
+    endif;
+  endfor;
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x then
+      EnqueueOnEntry(p, i, fromRetry, slot, e);
+      return;
+    endif;
+  endfor;
+
+  handled := false;
+end;
+
+procedure Writeback(p: Port; i: Id);
+var handled: boolean;
+begin
+  WritebackLookup(p, i, false, 0, handled);
+  if !handled then
+    Enqueue(p, i, false, 0, BLOCK_INSTALL);
+  endif;
+end;
+
+procedure Install(p: Port; i: Id; slot: RetryIndex; victim: Way);
+var handled: boolean;
+    x: Line;
+    v: Value;
+begin
+  WritebackLookup(p, i, true, slot, handled);
+  if handled then
+    return;
+  endif;
+  if VictimWaits(victim) then
+    Enqueue(p, i, true, slot, BLOCK_NO_WB_ENTRY);
+    return;
+  endif;
+  x := request[p][i].line;
+  v := request[p][i].data;
+  Evict(victim);
+  way[victim].valid := true;
+  way[victim].line := x;
+  way[victim].dirty := true;
+  way[victim].prefetched := false;
+  way[victim].data := v;
+  Commit(x, v);
+  Respond(p, i, WRITEBACK, false, 0);
+  Dequeue(slot);
+end;
+
+procedure Prefetch();
+var x: Line;
+    done: boolean;
+begin
+  x := prefetchQueue.line;
+  if InCache(x) | InMshr(x) | InWbEntry(x) then
+    FillDone(x);
+  elsif prefetchQueue.level = FILL_LLC then
+    if hint.valid then
+      error "hint sent with the hint slot full";
+    endif;
+    hint.valid := true;
+    hint.line := x;
+  elsif InRetry(x) | PrefetchMshrs() >= PREFETCH_MSHR_LIMIT | !MshrFree() then
+    FillDone(x);
+  else
+    done := false;
+    for m: Mshr do
+      if !done & !mshr[m].valid then
+        undefine mshr[m];
+        mshr[m].valid := true;
+        mshr[m].line := x;
+        mshr[m].prefetch := true;
+        mshr[m].owes := true;
+        mshr[m].count := 0;
+        SendRead(m, x, true);
+        done := true;
+      endif;
+    endfor;
+    if useLeft[x] then
+      error "prefetch mark of the line already live";
+    endif;
+    useLeft[x] := true;
+  endif;
+  undefine prefetchQueue;
+  prefetchQueue.valid := false;
+end;
+
+-- START
+startstate "reset"
+begin
+  for p: Port do
+    for i: Id do
+      undefine request[p][i];
+      request[p][i].busy := false;
+    endfor;
+  endfor;
+  for x: Line do
+    inFlight[x] := false;
+    memory[x] := 0;
+    useLeft[x] := false;
+  endfor;
+  for w: Way do
+    undefine way[w];
+    way[w].valid := false;
+  endfor;
+  for m: Mshr do
+    undefine mshr[m];
+    mshr[m].valid := false;
+    undefine readRequest[m];
+    readRequest[m].valid := false;
+    undefine readData[m];
+    readData[m].valid := false;
+  endfor;
+  for e: WbEntry do
+    undefine wb[e];
+    wb[e].valid := false;
+    undefine memoryWrite[e];
+    memoryWrite[e].valid := false;
+    writeAck[e] := false;
+  endfor;
+  undefine retry;
+  retryCount := 0;
+  undefine prefetchQueue;
+  prefetchQueue.valid := false;
+  undefine hint;
+  hint.valid := false;
+  flush := FLUSH_IDLE;
+  undefine walked;
+end;
+
+-- UPSTREAM PORTS
+ruleset p: Port; i: Id; x: Line do
+  rule "read"
+    !request[p][i].busy & Intake() & !OwnWriteback(p, x)
+  ==>
+  begin
+    request[p][i].busy := true;
+    request[p][i].op := READ;
+    request[p][i].line := x;
+    request[p][i].allowed[0] := true;
+    request[p][i].allowed[1] := false;
+    Read(p, i, false, 0);
+  end;
+end;
+
+-- A write-back always carries a new value, because rewriting the latest one shows nothing.
+ruleset p: Port; i: Id; x: Line do
+  rule "write-back"
+    !request[p][i].busy & Intake() & !OwnWriteback(p, x) & !OwnRead(p, x)
+  ==>
+  begin
+    request[p][i].busy := true;
+    request[p][i].op := WRITEBACK;
+    request[p][i].line := x;
+    request[p][i].data := 1;
+    Writeback(p, i);
+  end;
+end;
+
+-- PREFETCH PORT
+ruleset x: Line; l: Level do
+  rule "prefetch taken"
+    !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE
+    & InFlightCount() < ENGINE_CAP
+  ==>
+  begin
+    inFlight[x] := true;
+    prefetchQueue.valid := true;
+    prefetchQueue.line := x;
+    prefetchQueue.level := l;
+  end;
+end;
+
+rule "prefetch issue"
+  prefetchQueue.valid & !AnyEligible()
+  & !(prefetchQueue.level = FILL_LLC & hint.valid)
+==>
+begin
+  Prefetch();
+end;
+
+rule "prefetch aged out"
+  prefetchQueue.valid
+==>
+begin
+  FillDone(prefetchQueue.line);
+  undefine prefetchQueue;
+  prefetchQueue.valid := false;
+end;
+
+-- RETRY QUEUE
+ruleset k: RetryIndex do
+  rule "retry read"
+    OldestEligible(k) & request[retry[k].port][retry[k].id].op = READ
+  ==>
+  var p: Port;
+      i: Id;
+  begin
+    p := retry[k].port;
+    i := retry[k].id;
+    Read(p, i, true, k);
+  end;
+end;
+
+ruleset k: RetryIndex; w: Way do
+  rule "retry write-back"
+    OldestEligible(k) & request[retry[k].port][retry[k].id].op = WRITEBACK & VictimAllowed(w)
+  ==>
+  var p: Port;
+      i: Id;
+  begin
+    p := retry[k].port;
+    i := retry[k].id;
+    Install(p, i, k, w);
+  end;
+end;
+
+-- FILLS
+ruleset m: Mshr; w: Way do
+  rule "fill"
+    readData[m].valid & !readData[m].failed & VictimAllowed(w) & !VictimWaits(w)
+  ==>
+  var x: Line;
+  begin
+    x := readData[m].line;
+    if !mshr[m].valid | mshr[m].line != x then
+      error "read data for an MSHR that is not waiting for it";
+    endif;
+    Evict(w);
+    way[w].valid := true;
+    way[w].line := x;
+    way[w].dirty := false;
+    way[w].prefetched := mshr[m].prefetch;
+    way[w].data := readData[m].data;
+    for t: TargetIndex do
+      if t < mshr[m].count then
+        Respond(mshr[m].target[t].port, mshr[m].target[t].id, READ, false, readData[m].data);
+      endif;
+    endfor;
+    if mshr[m].owes then
+      FillDone(x);
+    endif;
+    undefine mshr[m];
+    mshr[m].valid := false;
+    undefine readData[m];
+    readData[m].valid := false;
+  end;
+end;
+
+ruleset m: Mshr do
+  rule "fill with error"
+    readData[m].valid & readData[m].failed
+  ==>
+  var x: Line;
+  begin
+    x := readData[m].line;
+    if !mshr[m].valid | mshr[m].line != x then
+      error "read data for an MSHR that is not waiting for it";
+    endif;
+    for t: TargetIndex do
+      if t < mshr[m].count then
+        Respond(mshr[m].target[t].port, mshr[m].target[t].id, READ, true, 0);
+      endif;
+    endfor;
+    if mshr[m].owes then
+      FillDone(x);
+    endif;
+    if mshr[m].prefetch then
+      useLeft[x] := false;
+    endif;
+    undefine mshr[m];
+    mshr[m].valid := false;
+    undefine readData[m];
+    readData[m].valid := false;
+  end;
+end;
+
+-- FLUSH
+rule "flush command"
+  flush = FLUSH_IDLE
+==>
+begin
+  if prefetchQueue.valid then
+    FillDone(prefetchQueue.line);
+    undefine prefetchQueue;
+    prefetchQueue.valid := false;
+  endif;
+  flush := FLUSH_DRAIN;
+end;
+
+rule "flush walk starts"
+  flush = FLUSH_DRAIN & retryCount = 0 & !exists m: Mshr do mshr[m].valid endexists
+==>
+begin
+  flush := FLUSH_WALK;
+  for w: Way do
+    walked[w] := false;
+  endfor;
+end;
+
+-- Each way is visited once, in any order.
+ruleset w: Way do
+  rule "flush walk"
+    flush = FLUSH_WALK & !walked[w] & !VictimWaits(w)
+  ==>
+  begin
+    Evict(w);
+    walked[w] := true;
+    if forall v: Way do walked[v] endforall then
+      flush := FLUSH_ACKS;
+      undefine walked;
+    endif;
+  end;
+end;
+
+rule "flush done"
+  flush = FLUSH_ACKS & !exists e: WbEntry do wb[e].valid endexists
+==>
+begin
+  if exists w: Way do way[w].valid endexists then
+    error "valid line after a flush";
+  endif;
+  for x: Line do
+    if memory[x] != 0 then
+      error "memory image differs after a flush";
+    endif;
+  endfor;
+  flush := FLUSH_IDLE;
+end;
+
+-- MEMORY
+ruleset m: Mshr; fail: boolean do
+  rule "memory read"
+    readRequest[m].valid
+  ==>
+  var x: Line;
+  begin
+    x := readRequest[m].line;
+    if exists e: WbEntry do memoryWrite[e].valid & memoryWrite[e].line = x endexists then
+      error "memory read of a line with a write outstanding";
+    endif;
+    readData[m].valid := true;
+    readData[m].line := x;
+    readData[m].failed := fail;
+    if !fail then
+      readData[m].data := memory[x];
+    endif;
+    undefine readRequest[m];
+    readRequest[m].valid := false;
+  end;
+end;
+
+rule "memory hint"
+  hint.valid
+==>
+begin
+  FillDone(hint.line);
+  undefine hint;
+  hint.valid := false;
+end;
+
+ruleset e: WbEntry do
+  rule "memory takes write"
+    wb[e].valid & wb[e].phase = WB_SLOT
+  ==>
+  begin
+    if memoryWrite[e].valid | writeAck[e] then
+      error "two memory writes with one ID";
+    endif;
+    memoryWrite[e].valid := true;
+    memoryWrite[e].line := wb[e].line;
+    memoryWrite[e].data := wb[e].data;
+    wb[e].phase := WB_SENT;
+    undefine wb[e].data;
+  end;
+
+  rule "memory write ack"
+    memoryWrite[e].valid
+  ==>
+  begin
+    memory[memoryWrite[e].line] := memoryWrite[e].data;
+    writeAck[e] := true;
+    undefine memoryWrite[e];
+    memoryWrite[e].valid := false;
+  end;
+
+  rule "write ack"
+    writeAck[e]
+  ==>
+  begin
+    if !wb[e].valid | wb[e].phase != WB_SENT then
+      error "write ack for an entry that is not waiting for it";
+    endif;
+    undefine wb[e];
+    wb[e].valid := false;
+    writeAck[e] := false;
+  end;
+end;
+
+-- INVARIANTS
+function Places(x: Line): 0..WAY_COUNT + MSHR_COUNT + WB_ENTRY_COUNT;
+var count: 0..WAY_COUNT + MSHR_COUNT + WB_ENTRY_COUNT;
+begin
+  count := 0;
+  for w: Way do
+    if way[w].valid & way[w].line = x then count := count + 1; endif;
+  endfor;
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].line = x then count := count + 1; endif;
+  endfor;
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+-- The latest write of the line is in the cache, a write-back entry, a write the memory
+-- holds, or the memory.
+function Kept(x: Line): boolean;
+begin
+  for w: Way do
+    if way[w].valid & way[w].line = x then
+      return way[w].data = 0 & (way[w].dirty | memory[x] = 0);
+    endif;
+  endfor;
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x then
+      if wb[e].phase = WB_SLOT then
+        return wb[e].data = 0;
+      elsif memoryWrite[e].valid then
+        return memoryWrite[e].data = 0;
+      else
+        return memory[x] = 0;
+      endif;
+    endif;
+  endfor;
+  return memory[x] = 0;
+end;
+
+function Holders(p: Port; i: Id): 0..MSHR_COUNT * TARGET_COUNT + RETRY_COUNT;
+var count: 0..MSHR_COUNT * TARGET_COUNT + RETRY_COUNT;
+begin
+  count := 0;
+  for m: Mshr do
+    for t: TargetIndex do
+      if mshr[m].valid & t < mshr[m].count then
+        if mshr[m].target[t].port = p & mshr[m].target[t].id = i then
+          count := count + 1;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  for k: RetryIndex do
+    if k < retryCount then
+      if retry[k].port = p & retry[k].id = i then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+function Debtors(x: Line): 0..MSHR_COUNT + 2;
+var count: 0..MSHR_COUNT + 2;
+begin
+  count := 0;
+  if prefetchQueue.valid & prefetchQueue.line = x then count := count + 1; endif;
+  if hint.valid & hint.line = x then count := count + 1; endif;
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].owes & mshr[m].line = x then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function Marked(x: Line): boolean;
+begin
+  return (exists m: Mshr do mshr[m].valid & mshr[m].prefetch & mshr[m].line = x endexists)
+       | (exists w: Way do way[w].valid & way[w].prefetched & way[w].line = x endexists);
+end;
+
+function Quiet(): boolean;
+begin
+  return flush = FLUSH_IDLE & retryCount = 0 & !prefetchQueue.valid & !hint.valid
+       & (forall p: Port do forall i: Id do !request[p][i].busy endforall endforall)
+       & (forall x: Line do !inFlight[x] endforall)
+       & (forall m: Mshr do !mshr[m].valid endforall)
+       & (forall e: WbEntry do !wb[e].valid endforall);
+end;
+
+invariant "each line in at most one way or entry"
+  forall x: Line do Places(x) <= 1 endforall;
+
+invariant "no dirty data lost"
+  forall x: Line do Kept(x) endforall;
+
+invariant "each outstanding request held exactly once"
+  forall p: Port do forall i: Id do
+    Holders(p, i) = (request[p][i].busy ? 1 : 0)
+  endforall endforall;
+
+invariant "MSHR targets are reads of the MSHR line"
+  forall m: Mshr do forall t: TargetIndex do
+    !(mshr[m].valid & t < mshr[m].count)
+    | (request[mshr[m].target[t].port][mshr[m].target[t].id].busy
+       & request[mshr[m].target[t].port][mshr[m].target[t].id].op = READ
+       & request[mshr[m].target[t].port][mshr[m].target[t].id].line = mshr[m].line)
+  endforall endforall;
+
+invariant "each prefetch taken owed exactly once"
+  forall x: Line do Debtors(x) = (inFlight[x] ? 1 : 0) endforall;
+
+invariant "prefetch MSHRs within the limit"
+  PrefetchMshrs() <= PREFETCH_MSHR_LIMIT;
+
+invariant "prefetch mark matches its unreported use"
+  forall x: Line do Marked(x) = useLeft[x] endforall;
+
+invariant "memory read and write of one line never outstanding together"
+  forall x: Line do
+    !(InWbEntry(x)
+      & exists m: Mshr do
+          (readRequest[m].valid & readRequest[m].line = x)
+          | (readData[m].valid & readData[m].line = x)
+        endexists)
+  endforall;
+
+liveness "everything outstanding finishes"
+  Quiet();
