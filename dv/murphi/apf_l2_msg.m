@@ -9,6 +9,7 @@ const
   TARGET_COUNT: 2;
   WB_ENTRY_COUNT: 1;
   WB_SLOT_COUNT: 1;
+  FILL_ENTRY_COUNT: 1;
   RETRY_COUNT: 2;
   PREFETCH_MSHR_LIMIT: 1;
   ENGINE_CAP: 2;             -- prefetches the engine keeps in flight
@@ -31,8 +32,7 @@ type
 
   Op: enum { READ, WRITEBACK };
   Level: enum { FILL_L2, FILL_LLC };
-  Blocker: enum { BLOCK_INSTALL, BLOCK_MSHR, BLOCK_TARGETS, BLOCK_WB_ENTRY, BLOCK_NO_MSHR,
-                  BLOCK_NO_WB_ENTRY };
+  Blocker: enum { BLOCK_NONE, BLOCK_MSHR, BLOCK_WB_ENTRY, BLOCK_NO_MSHR, BLOCK_NO_WB_ENTRY };
   WbPhase: enum { WB_SLOT, WB_SENT };
   FlushState: enum { FLUSH_IDLE, FLUSH_DRAIN, FLUSH_WALK, FLUSH_ACKS };
 
@@ -54,6 +54,7 @@ type
     line: Line;
     prefetch: boolean;                  -- prefetch kind and mark, cleared by a late merge
     owes: boolean;                      -- owes a fill done
+    filling: boolean;                   -- its fill waits for a write-back entry
     count: TargetCount;
     target: array[TargetIndex] of Target;
   end;
@@ -93,13 +94,9 @@ type
     prefetch: boolean;
   end;
 
-  HintRequest: record
-    valid: boolean;
-    line: Line;
-  end;
-
   ReadData: record
     valid: boolean;
+    buffered: boolean;                  -- taken into the fill buffer
     line: Line;
     failed: boolean;
     data: Value;
@@ -128,10 +125,9 @@ var
 
   -- MEMORY CHANNELS AND MEMORY
   readRequest: array[Mshr] of ReadRequest;
-  hint: HintRequest;
+  hint: boolean;                     -- the hint register holds a hint
   readData: array[Mshr] of ReadData;
   memoryWrite: array[WbEntry] of MemoryWrite;   -- taken by the memory, not yet acked
-  writeAck: array[WbEntry] of boolean;
   memory: array[Line] of Value;
 
   -- REFERENCE
@@ -207,12 +203,14 @@ begin
     return false;
   endif;
   switch retry[k].blocker
-  case BLOCK_INSTALL:
+  case BLOCK_NONE:
     return true;
-  case BLOCK_MSHR, BLOCK_TARGETS:
-    return !mshr[retry[k].mshr].valid;
+  case BLOCK_MSHR:
+    return !mshr[retry[k].mshr].valid
+         | mshr[retry[k].mshr].line != request[retry[k].port][retry[k].id].line;
   case BLOCK_WB_ENTRY:
-    return !wb[retry[k].entry].valid;
+    return !wb[retry[k].entry].valid
+         | wb[retry[k].entry].line != request[retry[k].port][retry[k].id].line;
   case BLOCK_NO_MSHR:
     return MshrFree();
   case BLOCK_NO_WB_ENTRY:
@@ -263,6 +261,16 @@ begin
     for i: Id do
       if request[p][i].busy then count := count + 1; endif;
     endfor;
+  endfor;
+  return count;
+end;
+
+function Buffered(): 0..MSHR_COUNT;
+var count: 0..MSHR_COUNT;
+begin
+  count := 0;
+  for m: Mshr do
+    if readData[m].valid & readData[m].buffered then count := count + 1; endif;
   endfor;
   return count;
 end;
@@ -466,7 +474,7 @@ begin
   -- Merge or retry on the MSHR
   for m: Mshr do
     if mshr[m].valid & mshr[m].line = x then
-      if mshr[m].count < TARGET_COUNT then
+      if !mshr[m].filling & mshr[m].count < TARGET_COUNT then
         mshr[m].target[mshr[m].count].port := p;
         mshr[m].target[mshr[m].count].id := i;
         mshr[m].count := mshr[m].count + 1;
@@ -476,7 +484,7 @@ begin
         endif;
         Finished(fromRetry, slot);
       else
-        EnqueueOnMshr(p, i, fromRetry, slot, BLOCK_TARGETS, m);
+        EnqueueOnMshr(p, i, fromRetry, slot, BLOCK_MSHR, m);
       endif;
       return;
     endif;
@@ -499,6 +507,7 @@ begin
       mshr[m].line := x;
       mshr[m].prefetch := false;
       mshr[m].owes := false;
+      mshr[m].filling := false;
       mshr[m].count := 1;
       mshr[m].target[0].port := p;
       mshr[m].target[0].id := i;
@@ -557,7 +566,7 @@ var handled: boolean;
 begin
   WritebackLookup(p, i, false, 0, handled);
   if !handled then
-    Enqueue(p, i, false, 0, BLOCK_INSTALL);
+    Enqueue(p, i, false, 0, BLOCK_NONE);
   endif;
 end;
 
@@ -595,11 +604,8 @@ begin
   if InCache(x) | InMshr(x) | InWbEntry(x) then
     FillDone(x);
   elsif prefetchQueue.level = FILL_LLC then
-    if hint.valid then
-      error "hint sent with the hint slot full";
-    endif;
-    hint.valid := true;
-    hint.line := x;
+    hint := true;
+    FillDone(x);
   elsif InRetry(x) | PrefetchMshrs() >= PREFETCH_MSHR_LIMIT | !MshrFree() then
     FillDone(x);
   else
@@ -611,6 +617,7 @@ begin
         mshr[m].line := x;
         mshr[m].prefetch := true;
         mshr[m].owes := true;
+        mshr[m].filling := false;
         mshr[m].count := 0;
         SendRead(m, x, true);
         done := true;
@@ -656,14 +663,12 @@ begin
     wb[e].valid := false;
     undefine memoryWrite[e];
     memoryWrite[e].valid := false;
-    writeAck[e] := false;
   endfor;
   undefine retry;
   retryCount := 0;
   undefine prefetchQueue;
   prefetchQueue.valid := false;
-  undefine hint;
-  hint.valid := false;
+  hint := false;
   flush := FLUSH_IDLE;
   undefine walked;
 end;
@@ -713,7 +718,6 @@ end;
 
 rule "prefetch issue"
   prefetchQueue.valid & !AnyEligible()
-  & !(prefetchQueue.level = FILL_LLC & hint.valid)
 ==>
 begin
   Prefetch();
@@ -756,15 +760,31 @@ ruleset k: RetryIndex; w: Way do
 end;
 
 -- FILLS
+ruleset m: Mshr do
+  rule "read data taken"
+    readData[m].valid & !readData[m].buffered & Buffered() < FILL_ENTRY_COUNT
+  ==>
+  begin
+    if !mshr[m].valid | mshr[m].line != readData[m].line then
+      error "read data for an MSHR that is not waiting for it";
+    endif;
+    readData[m].buffered := true;
+  end;
+end;
+
+-- A fill whose dirty victim finds no write-back entry waits in the fill buffer, and its
+-- MSHR stops taking targets.
 ruleset m: Mshr; w: Way do
   rule "fill"
-    readData[m].valid & !readData[m].failed & VictimAllowed(w) & !VictimWaits(w)
+    readData[m].valid & readData[m].buffered & !readData[m].failed & VictimAllowed(w)
+    & (!mshr[m].filling | WbFree())
   ==>
   var x: Line;
   begin
     x := readData[m].line;
-    if !mshr[m].valid | mshr[m].line != x then
-      error "read data for an MSHR that is not waiting for it";
+    if VictimWaits(w) then
+      mshr[m].filling := true;
+      return;
     endif;
     Evict(w);
     way[w].valid := true;
@@ -789,14 +809,11 @@ end;
 
 ruleset m: Mshr do
   rule "fill with error"
-    readData[m].valid & readData[m].failed
+    readData[m].valid & readData[m].buffered & readData[m].failed
   ==>
   var x: Line;
   begin
     x := readData[m].line;
-    if !mshr[m].valid | mshr[m].line != x then
-      error "read data for an MSHR that is not waiting for it";
-    endif;
     for t: TargetIndex do
       if t < mshr[m].count then
         Respond(mshr[m].target[t].port, mshr[m].target[t].id, READ, true, 0);
@@ -841,7 +858,7 @@ end;
 -- Each way is visited once, in any order.
 ruleset w: Way do
   rule "flush walk"
-    flush = FLUSH_WALK & !walked[w] & !VictimWaits(w)
+    flush = FLUSH_WALK & !walked[w] & WbFree()
   ==>
   begin
     Evict(w);
@@ -880,6 +897,7 @@ ruleset m: Mshr; fail: boolean do
       error "memory read of a line with a write outstanding";
     endif;
     readData[m].valid := true;
+    readData[m].buffered := false;
     readData[m].line := x;
     readData[m].failed := fail;
     if !fail then
@@ -891,12 +909,10 @@ ruleset m: Mshr; fail: boolean do
 end;
 
 rule "memory hint"
-  hint.valid
+  hint
 ==>
 begin
-  FillDone(hint.line);
-  undefine hint;
-  hint.valid := false;
+  hint := false;
 end;
 
 ruleset e: WbEntry do
@@ -904,8 +920,12 @@ ruleset e: WbEntry do
     wb[e].valid & wb[e].phase = WB_SLOT
   ==>
   begin
-    if memoryWrite[e].valid | writeAck[e] then
+    if memoryWrite[e].valid then
       error "two memory writes with one ID";
+    endif;
+    if exists f: WbEntry do memoryWrite[f].valid & memoryWrite[f].line = wb[e].line endexists
+    then
+      error "two memory writes of one line outstanding";
     endif;
     memoryWrite[e].valid := true;
     memoryWrite[e].line := wb[e].line;
@@ -914,26 +934,19 @@ ruleset e: WbEntry do
     undefine wb[e].data;
   end;
 
+  -- Write acks are always taken, so the entry frees when the memory sends the ack.
   rule "memory write ack"
     memoryWrite[e].valid
   ==>
   begin
     memory[memoryWrite[e].line] := memoryWrite[e].data;
-    writeAck[e] := true;
     undefine memoryWrite[e];
     memoryWrite[e].valid := false;
-  end;
-
-  rule "write ack"
-    writeAck[e]
-  ==>
-  begin
     if !wb[e].valid | wb[e].phase != WB_SENT then
       error "write ack for an entry that is not waiting for it";
     endif;
     undefine wb[e];
     wb[e].valid := false;
-    writeAck[e] := false;
   end;
 end;
 
@@ -1000,12 +1013,11 @@ begin
   return count;
 end;
 
-function Debtors(x: Line): 0..MSHR_COUNT + 2;
-var count: 0..MSHR_COUNT + 2;
+function Debtors(x: Line): 0..MSHR_COUNT + 1;
+var count: 0..MSHR_COUNT + 1;
 begin
   count := 0;
   if prefetchQueue.valid & prefetchQueue.line = x then count := count + 1; endif;
-  if hint.valid & hint.line = x then count := count + 1; endif;
   for m: Mshr do
     if mshr[m].valid & mshr[m].owes & mshr[m].line = x then count := count + 1; endif;
   endfor;
@@ -1020,7 +1032,7 @@ end;
 
 function Quiet(): boolean;
 begin
-  return flush = FLUSH_IDLE & retryCount = 0 & !prefetchQueue.valid & !hint.valid
+  return flush = FLUSH_IDLE & retryCount = 0 & !prefetchQueue.valid & !hint
        & (forall p: Port do forall i: Id do !request[p][i].busy endforall endforall)
        & (forall x: Line do !inFlight[x] endforall)
        & (forall m: Mshr do !mshr[m].valid endforall)
