@@ -7,7 +7,7 @@ const
   WAY_COUNT: 2;
   MSHR_COUNT: 2;
   TARGET_COUNT: 2;
-  WB_ENTRY_COUNT: 1;
+  WB_ENTRY_COUNT: 2;
   WB_SLOT_COUNT: 1;
   FILL_ENTRY_COUNT: 1;
   RETRY_COUNT: 2;
@@ -173,7 +173,7 @@ begin
   return count;
 end;
 
-function WbFree(): boolean;
+function SlotsHeld(): 0..WB_ENTRY_COUNT;
 var slots: 0..WB_ENTRY_COUNT;
 begin
   slots := 0;
@@ -182,11 +182,16 @@ begin
       slots := slots + 1;
     endif;
   endfor;
-  return slots < WB_SLOT_COUNT & exists e: WbEntry do !wb[e].valid endexists;
+  return slots;
 end;
 
--- Any way may be the victim while an invalid way is taken first; this covers every
--- replacement order.
+function WbFree(): boolean;
+begin
+  return SlotsHeld() < WB_SLOT_COUNT & exists e: WbEntry do !wb[e].valid endexists;
+end;
+
+-- An invalid way is taken first, and among valid ways any may be the victim, which
+-- covers every replacement order.
 function VictimAllowed(w: Way): boolean;
 begin
   return !way[w].valid | forall v: Way do way[v].valid endforall;
@@ -458,15 +463,10 @@ var x: Line;
 begin
   x := request[p][i].line;
 
-  -- Hit
-  for w: Way do
-    if way[w].valid & way[w].line = x then
-      if way[w].prefetched then
-        UseEvent(x);
-        way[w].prefetched := false;
-      endif;
-      Respond(p, i, READ, false, way[w].data);
-      Finished(fromRetry, slot);
+  -- Line held until the write ack
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x then
+      EnqueueOnEntry(p, i, fromRetry, slot, e);
       return;
     endif;
   endfor;
@@ -490,10 +490,15 @@ begin
     endif;
   endfor;
 
-  -- Line held until the write ack
-  for e: WbEntry do
-    if wb[e].valid & wb[e].line = x then
-      EnqueueOnEntry(p, i, fromRetry, slot, e);
+  -- Hit
+  for w: Way do
+    if way[w].valid & way[w].line = x then
+      if way[w].prefetched then
+        UseEvent(x);
+        way[w].prefetched := false;
+      endif;
+      Respond(p, i, READ, false, way[w].data);
+      Finished(fromRetry, slot);
       return;
     endif;
   endfor;
@@ -532,6 +537,20 @@ begin
   v := request[p][i].data;
   handled := true;
 
+  -- Wait for the ack or the fill
+  for e: WbEntry do
+    if wb[e].valid & wb[e].line = x then
+      EnqueueOnEntry(p, i, fromRetry, slot, e);
+      return;
+    endif;
+  endfor;
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].line = x then
+      EnqueueOnMshr(p, i, fromRetry, slot, BLOCK_MSHR, m);
+      return;
+    endif;
+  endfor;
+
   -- Hit
   for w: Way do
     if way[w].valid & way[w].line = x then
@@ -540,20 +559,6 @@ begin
       Commit(x, v);
       Respond(p, i, WRITEBACK, false, 0);
       Finished(fromRetry, slot);
-      return;
-    endif;
-  endfor;
-
-  -- Wait for the fill or the ack
-  for m: Mshr do
-    if mshr[m].valid & mshr[m].line = x then
-      EnqueueOnMshr(p, i, fromRetry, slot, BLOCK_MSHR, m);
-      return;
-    endif;
-  endfor;
-  for e: WbEntry do
-    if wb[e].valid & wb[e].line = x then
-      EnqueueOnEntry(p, i, fromRetry, slot, e);
       return;
     endif;
   endfor;
@@ -1061,6 +1066,9 @@ invariant "MSHR targets are reads of the MSHR line"
 invariant "each prefetch taken owed exactly once"
   forall x: Line do Debtors(x) = (inFlight[x] ? 1 : 0) endforall;
 
+invariant "data slots within their count"
+  SlotsHeld() <= WB_SLOT_COUNT;
+
 invariant "prefetch MSHRs within the limit"
   PrefetchMshrs() <= PREFETCH_MSHR_LIMIT;
 
@@ -1072,7 +1080,7 @@ invariant "memory read and write of one line never outstanding together"
     !(InWbEntry(x)
       & exists m: Mshr do
           (readRequest[m].valid & readRequest[m].line = x)
-          | (readData[m].valid & readData[m].line = x)
+          | (readData[m].valid & !readData[m].buffered & readData[m].line = x)
         endexists)
   endforall;
 
