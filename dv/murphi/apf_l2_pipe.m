@@ -1,0 +1,1033 @@
+-- One L2 bank cycle by cycle through stages A, R, C, D, E and F.
+
+-- SIZES
+const
+  NUM_LINES:   3;
+  NUM_WAYS:    2;
+  NUM_MSHRS:   2;
+  NUM_TARGETS: 2;
+  NUM_IDS:     1;   -- outstanding requests a port
+  RETRY_WAIT:  1;   -- waiting capacity of the retry queue
+  WINDOW:      6;   -- stages that hold a reserved slot
+  RETRY_SIZE:  RETRY_WAIT + WINDOW;
+  PF_LIMIT:    1;   -- prefetch MSHR limit
+  MAX_ACTIVE:  3;   -- requests and prefetches outstanding together
+
+type
+  Line:    scalarset(NUM_LINES);
+  Value:   0..1;
+  Way:     0..NUM_WAYS - 1;
+  Mshr:    0..NUM_MSHRS - 1;
+  Port:    0..1;
+  Id:      0..NUM_IDS - 1;
+  Count:   0..NUM_TARGETS;
+  Slots:   0..RETRY_SIZE;
+  Stage:   1..5;   -- R, C, D, E, F; A is formed and read within a step
+
+  OpKind:  enum { K_NONE, K_BUBBLE, K_READ, K_WB, K_PF, K_FILL };
+  Outcome: enum { O_HIT, O_MERGE, O_MISS, O_RETRY, O_DROP, O_INSTALL, O_WAIT, O_ERROR };
+  Blocker: enum { B_NONE, B_MSHR, B_WBE, B_NO_MSHR, B_NO_WBE, B_INSTALL };
+  FillSt:  enum { FB_EMPTY, FB_READY, FB_BUSY, FB_WAIT };
+  ReqKind: enum { R_NONE, R_READ, R_WB };
+
+  StateRow: record
+    valid: array [Way] of boolean;
+    dirty: array [Way] of boolean;
+    lru:   Way;   -- next victim when both ways are valid
+  end;
+
+  Row: record
+    tag: array [Way] of Line;
+    st:  StateRow;
+  end;
+
+  -- one op's write to the set, forwarded and applied at the end of F
+  Delta: record
+    active: boolean;
+    way:    Way;
+    w_tag:  boolean;
+    tag:    Line;
+    w_valid: boolean;
+    w_dirty: boolean;
+    w_lru:  boolean;
+    lru:    Way;
+  end;
+
+  Target: record
+    port: Port;
+    id:   Id;
+  end;
+
+  MshrEntry: record
+    valid:    boolean;
+    line:     Line;
+    pf:       boolean;   -- prefetch kind, counts for the limit
+    owes:     boolean;   -- owes a fill done
+    count:    Count;
+    target:   array [0..NUM_TARGETS - 1] of Target;
+    filling:  boolean;
+    pending:  boolean;   -- memory read not yet returned
+  end;
+
+  WbEntry: record
+    valid: boolean;      -- held until the write ack
+    line:  Line;
+    data:  Value;
+  end;
+
+  Tables: record
+    mshr: array [Mshr] of MshrEntry;
+    wbe:  WbEntry;
+  end;
+
+  RetryEntry: record
+    kind:    OpKind;
+    line:    Line;
+    port:    Port;
+    id:      Id;
+    data:    Value;
+    blocker: Blocker;
+  end;
+
+  FillEntry: record
+    st:   FillSt;
+    mshr: Mshr;
+    data: Value;
+    err:  boolean;
+  end;
+
+  Op: record
+    kind:    OpKind;
+    line:    Line;
+    port:    Port;
+    id:      Id;
+    data:    Value;
+    retried: boolean;
+    err:     boolean;
+    mshr:    Mshr;
+    snap:    Row;        -- R and C only
+    out:     Outcome;
+    way:     Way;
+    blocker: Blocker;
+    late:    boolean;
+    victim_dirty: boolean;
+    victim_line:  Line;
+    victim_data:  Value;
+    delta:   Delta;
+    tag_row: array [Way] of Line;   -- registered row for the install's tag write
+  end;
+
+  PortInput: record
+    valid: boolean;
+    kind:  ReqKind;
+    line:  Line;
+    id:    Id;
+    data:  Value;
+  end;
+
+  Request: record
+    kind:    ReqKind;
+    line:    Line;
+    allowed: array [Value] of boolean;   -- read values the order rules allow
+    data:    Value;                      -- write-back data
+  end;
+
+var
+  -- ARRAYS
+  tag_ram:   array [Way] of Line;
+  state_rf:  StateRow;
+  data_ram:  array [Way] of Value;
+
+  -- TABLES
+  tables:     Tables;
+  fill_buf:   FillEntry;
+  retry_held: Slots;
+  retry_wait: Slots;
+  retry_q:    array [0..RETRY_SIZE - 1] of RetryEntry;
+  pf_queue:   record valid: boolean; line: Line; end;
+  port_in:    array [Port] of PortInput;
+  round:      Port;
+
+  -- PIPE
+  pipe:    array [Stage] of Op;
+  retired: array [0..1] of Delta;   -- state writes that left F in the last two cycles
+
+  -- MEMORY AND CHECKERS
+  memory:   array [Line] of Value;
+  current:  array [Line] of Value;  -- data of the last acknowledged write-back
+  requests: array [Port] of array [Id] of Request;
+  pf_owed:  array [Line] of boolean;
+
+-- HELPERS
+function other(w: Way): Way;
+begin
+  if w = 0 then return 1; else return 0; endif;
+end;
+
+function is_op(o: Op): boolean;
+begin
+  return o.kind != K_NONE & o.kind != K_BUBBLE;
+end;
+
+function is_install(o: Op): boolean;
+begin
+  return o.kind = K_FILL | (o.kind = K_WB & o.retried);
+end;
+
+procedure apply_delta(var r: Row; d: Delta);
+begin
+  if d.active then
+    if d.w_tag   then r.tag[d.way] := d.tag; endif;
+    if d.w_valid then r.st.valid[d.way] := true; endif;
+    if d.w_dirty then r.st.dirty[d.way] := true; endif;
+    if d.w_lru   then r.st.lru := d.lru; endif;
+  endif;
+end;
+
+procedure apply_state(var s: StateRow; d: Delta);
+var r: Row;
+begin
+  r.st := s;
+  apply_delta(r, d);
+  s := r.st;
+end;
+
+procedure clear_delta(var d: Delta);
+begin
+  undefine d;
+  d.active := false;
+end;
+
+-- table changes of one decided op; used for forwarding and at F
+procedure apply_tables(var t: Tables; o: Op);
+begin
+  switch o.kind
+  case K_READ:
+    if o.out = O_MERGE then
+      t.mshr[o.mshr].target[t.mshr[o.mshr].count].port := o.port;
+      t.mshr[o.mshr].target[t.mshr[o.mshr].count].id := o.id;
+      t.mshr[o.mshr].count := t.mshr[o.mshr].count + 1;
+      if o.late then t.mshr[o.mshr].pf := false; endif;
+    elsif o.out = O_MISS then
+      undefine t.mshr[o.mshr];
+      t.mshr[o.mshr].valid := true;
+      t.mshr[o.mshr].line := o.line;
+      t.mshr[o.mshr].pf := false;
+      t.mshr[o.mshr].owes := false;
+      t.mshr[o.mshr].count := 1;
+      t.mshr[o.mshr].target[0].port := o.port;
+      t.mshr[o.mshr].target[0].id := o.id;
+      t.mshr[o.mshr].filling := false;
+      t.mshr[o.mshr].pending := true;
+    endif;
+  case K_PF:
+    if o.out = O_MISS then
+      undefine t.mshr[o.mshr];
+      t.mshr[o.mshr].valid := true;
+      t.mshr[o.mshr].line := o.line;
+      t.mshr[o.mshr].pf := true;
+      t.mshr[o.mshr].owes := true;
+      t.mshr[o.mshr].count := 0;
+      t.mshr[o.mshr].filling := false;
+      t.mshr[o.mshr].pending := true;
+    endif;
+  case K_FILL:
+    if o.out = O_INSTALL | o.out = O_ERROR then
+      undefine t.mshr[o.mshr];
+      t.mshr[o.mshr].valid := false;
+    endif;
+  else
+  endswitch;
+  if o.out = O_INSTALL & o.victim_dirty then
+    t.wbe.valid := true;
+    t.wbe.line := o.victim_line;
+  endif;
+end;
+
+-- VISIBILITY
+-- The younger op sees its Read snapshot with every older op's state and tag
+-- write applied whose array write had not returned at its Read, including the
+-- one that lands on the same edge, and the tables with the changes of every
+-- older op still in the pipe.
+function view_row(snap: Row): Row;
+var r: Row;
+begin
+  r := snap;
+  apply_delta(r, retired[1]);
+  apply_delta(r, retired[0]);
+  for s := 5 to 3 by -1 do
+    apply_delta(r, pipe[s].delta);
+  endfor;
+  return r;
+end;
+
+function view_tables(): Tables;
+var t: Tables;
+begin
+  t := tables;
+  for s := 5 to 3 by -1 do
+    if pipe[s].kind != K_NONE & pipe[s].kind != K_BUBBLE then
+      apply_tables(t, pipe[s]);
+    endif;
+  endfor;
+  return t;
+end;
+
+function retry_has_line(x: Line): boolean;
+begin
+  for i := 0 to RETRY_SIZE - 1 do
+    if i < retry_wait & retry_q[i].line = x then return true; endif;
+  endfor;
+  for s := 3 to 5 do
+    if (pipe[s].kind = K_READ | pipe[s].kind = K_WB)
+       & pipe[s].out = O_RETRY & pipe[s].line = x then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function mshr_of(t: Tables; x: Line): 0..NUM_MSHRS;
+begin
+  for m: Mshr do
+    if t.mshr[m].valid & t.mshr[m].line = x then return m; endif;
+  endfor;
+  return NUM_MSHRS;
+end;
+
+function free_mshr(t: Tables): 0..NUM_MSHRS;
+begin
+  for m: Mshr do
+    if !t.mshr[m].valid then return m; endif;
+  endfor;
+  return NUM_MSHRS;
+end;
+
+function pf_mshrs(t: Tables): 0..NUM_MSHRS;
+var n: 0..NUM_MSHRS;
+begin
+  n := 0;
+  for m: Mshr do
+    if t.mshr[m].valid & t.mshr[m].pf then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function hit_way(r: Row; x: Line): 0..NUM_WAYS;
+begin
+  for w: Way do
+    if r.st.valid[w] & r.tag[w] = x then return w; endif;
+  endfor;
+  return NUM_WAYS;
+end;
+
+function victim_way(r: Row): Way;
+begin
+  for w: Way do
+    if !r.st.valid[w] then return w; endif;
+  endfor;
+  return r.st.lru;
+end;
+
+-- An install's data lands at the Decide edge of its empty slot, after its
+-- Finish, so an op issued in the two slots between them must not use the line.
+function installing_ahead(x: Line): boolean;
+begin
+  for s := 3 to 4 do
+    if is_install(pipe[s]) then
+      if pipe[s].out = O_INSTALL & pipe[s].line = x then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function installing(x: Line): boolean;
+begin
+  for s: Stage do
+    if is_install(pipe[s]) & pipe[s].line = x then return true; endif;
+    if pipe[s].kind = K_BUBBLE then
+      if pipe[s].out = O_INSTALL & pipe[s].line = x then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- COMPARE AND DECIDE
+procedure set_retry(var o: Op; b: Blocker);
+begin
+  o.out := O_RETRY;
+  o.blocker := b;
+end;
+
+procedure set_install(var o: Op; r: Row; t: Tables; w: Way; dirty: boolean);
+begin
+  o.out := O_INSTALL;
+  o.way := w;
+  o.victim_dirty := r.st.valid[w] & r.st.dirty[w];
+  if o.victim_dirty then o.victim_line := r.tag[w]; endif;
+  o.tag_row := r.tag;
+  o.tag_row[w] := o.line;
+  o.delta.active := true;
+  o.delta.way := w;
+  o.delta.w_tag := true;
+  o.delta.tag := o.line;
+  o.delta.w_valid := true;
+  o.delta.w_dirty := dirty;
+  o.delta.w_lru := true;
+  o.delta.lru := other(w);
+end;
+
+procedure decide(var o: Op);
+var r: Row; t: Tables; h: 0..NUM_WAYS; m: 0..NUM_MSHRS; f: 0..NUM_MSHRS; w: Way;
+begin
+  r := view_row(o.snap);
+  t := view_tables();
+  undefine o.snap;
+  clear_delta(o.delta);
+  h := hit_way(r, o.line);
+  m := mshr_of(t, o.line);
+  f := free_mshr(t);
+  if (o.kind = K_READ | o.kind = K_WB) & installing_ahead(o.line) then
+    set_retry(o, B_INSTALL);
+    return;
+  endif;
+  switch o.kind
+  case K_READ:
+    if h < NUM_WAYS then
+      o.out := O_HIT;
+      o.way := h;
+      o.delta.active := true;
+      o.delta.way := h;
+      o.delta.w_tag := false;
+      o.delta.w_valid := false;
+      o.delta.w_dirty := false;
+      o.delta.w_lru := true;
+      o.delta.lru := other(h);
+    elsif m < NUM_MSHRS then
+      if t.mshr[m].filling | t.mshr[m].count = NUM_TARGETS then
+        set_retry(o, B_MSHR);
+      else
+        o.out := O_MERGE;
+        o.mshr := m;
+        o.late := t.mshr[m].pf;
+      endif;
+    elsif t.wbe.valid & t.wbe.line = o.line then
+      set_retry(o, B_WBE);
+    elsif f = NUM_MSHRS then
+      set_retry(o, B_NO_MSHR);
+    else
+      o.out := O_MISS;
+      o.mshr := f;
+    endif;
+  case K_WB:
+    if h < NUM_WAYS then
+      o.out := O_HIT;
+      o.way := h;
+      o.delta.active := true;
+      o.delta.way := h;
+      o.delta.w_tag := false;
+      o.delta.w_valid := false;
+      o.delta.w_dirty := true;
+      o.delta.w_lru := false;
+    elsif m < NUM_MSHRS then
+      set_retry(o, B_MSHR);
+    elsif t.wbe.valid & t.wbe.line = o.line then
+      set_retry(o, B_WBE);
+    elsif !o.retried then
+      set_retry(o, B_NONE);
+    else
+      w := victim_way(r);
+      if r.st.valid[w] & r.st.dirty[w] & t.wbe.valid then
+        set_retry(o, B_NO_WBE);
+      else
+        set_install(o, r, t, w, true);
+      endif;
+    endif;
+  case K_PF:
+    if h < NUM_WAYS | m < NUM_MSHRS | (t.wbe.valid & t.wbe.line = o.line)
+       | retry_has_line(o.line) | pf_mshrs(t) >= PF_LIMIT | f = NUM_MSHRS then
+      o.out := O_DROP;
+    else
+      o.out := O_MISS;
+      o.mshr := f;
+    endif;
+  case K_FILL:
+    assert m = o.mshr "fill without its MSHR";
+    if o.err then
+      o.out := O_ERROR;
+    else
+      w := victim_way(r);
+      if r.st.valid[w] & r.st.dirty[w] & t.wbe.valid then
+        o.out := O_WAIT;
+      else
+        set_install(o, r, t, w, false);
+      endif;
+    endif;
+  else
+  endswitch;
+  if o.out = O_INSTALL then
+    assert h = NUM_WAYS "install of a line already in a way";
+  endif;
+end;
+
+-- RESPONSES
+procedure answer_read(p: Port; i: Id; v: Value; err: boolean);
+begin
+  assert requests[p][i].kind = R_READ "read response without a read";
+  if !err then
+    assert requests[p][i].allowed[v] "read returns data the order rules forbid";
+  endif;
+  undefine requests[p][i];
+  requests[p][i].kind := R_NONE;
+end;
+
+procedure answer_wb(p: Port; i: Id);
+begin
+  assert requests[p][i].kind = R_WB "write ack without a write-back";
+  current[requests[p][i].line] := requests[p][i].data;
+  undefine requests[p][i];
+  requests[p][i].kind := R_NONE;
+end;
+
+procedure fill_done(x: Line);
+begin
+  assert pf_owed[x] "fill done that no prefetch is owed";
+  pf_owed[x] := false;
+end;
+
+procedure release_slot();
+begin
+  assert retry_held > 0 "retry slot released twice";
+  retry_held := retry_held - 1;
+end;
+
+procedure to_retry(o: Op);
+begin
+  release_slot();
+  assert retry_wait < RETRY_SIZE "retry queue overflow";
+  undefine retry_q[retry_wait];
+  retry_q[retry_wait].kind := o.kind;
+  retry_q[retry_wait].line := o.line;
+  retry_q[retry_wait].port := o.port;
+  retry_q[retry_wait].id := o.id;
+  if o.kind = K_WB then retry_q[retry_wait].data := o.data; endif;
+  retry_q[retry_wait].blocker := o.blocker;
+  retry_wait := retry_wait + 1;
+end;
+
+procedure victim_out(o: Op);
+begin
+  if o.victim_dirty then
+    assert !tables.wbe.valid "write-back entry taken twice";
+    assert mshr_of(tables, o.victim_line) = NUM_MSHRS "memory write while a read of the line is out";
+    tables.wbe.valid := true;
+    tables.wbe.line := o.victim_line;
+    tables.wbe.data := o.victim_data;
+    memory[o.victim_line] := o.victim_data;   -- the memory takes the write at once
+  endif;
+end;
+
+-- FINISH
+procedure finish(o: Op);
+var n: Count;
+begin
+  apply_state(state_rf, o.delta);
+  switch o.kind
+  case K_READ:
+    switch o.out
+    case O_HIT:
+      release_slot();
+      answer_read(o.port, o.id, o.data, false);
+    case O_MERGE:
+      assert tables.mshr[o.mshr].valid & tables.mshr[o.mshr].line = o.line "merge into a lost MSHR";
+      release_slot();
+      apply_tables(tables, o);
+    case O_MISS:
+      assert !tables.mshr[o.mshr].valid "MSHR allocated twice";
+      assert !(tables.wbe.valid & tables.wbe.line = o.line) "memory read while a write of the line is out";
+      release_slot();
+      apply_tables(tables, o);
+    case O_RETRY:
+      to_retry(o);
+    endswitch;
+  case K_WB:
+    switch o.out
+    case O_HIT:
+      release_slot();
+      answer_wb(o.port, o.id);
+    case O_RETRY:
+      to_retry(o);
+    case O_INSTALL:
+      release_slot();
+      answer_wb(o.port, o.id);
+      victim_out(o);
+    endswitch;
+  case K_PF:
+    if o.out = O_DROP then
+      fill_done(o.line);
+    else
+      assert !tables.mshr[o.mshr].valid "MSHR allocated twice";
+      apply_tables(tables, o);
+    endif;
+  case K_FILL:
+    switch o.out
+    case O_WAIT:
+      fill_buf.st := FB_WAIT;
+    case O_INSTALL, O_ERROR:
+      n := tables.mshr[o.mshr].count;
+      for i := 0 to NUM_TARGETS - 1 do
+        if i < n then
+          if o.out = O_ERROR then
+            answer_read(tables.mshr[o.mshr].target[i].port,
+                        tables.mshr[o.mshr].target[i].id, 0, true);
+          else
+            answer_read(tables.mshr[o.mshr].target[i].port,
+                        tables.mshr[o.mshr].target[i].id, o.data, false);
+          endif;
+        endif;
+      endfor;
+      if tables.mshr[o.mshr].owes then fill_done(o.line); endif;
+      if o.out = O_INSTALL then victim_out(o); endif;
+      apply_tables(tables, o);
+      undefine fill_buf;
+      fill_buf.st := FB_EMPTY;
+    endswitch;
+  else
+  endswitch;
+end;
+
+-- ARBITRATE
+function retry_eligible(e: RetryEntry): boolean;
+begin
+  switch e.blocker
+  case B_NONE:    return true;
+  case B_MSHR:    return mshr_of(tables, e.line) = NUM_MSHRS;
+  case B_WBE:     return !(tables.wbe.valid & tables.wbe.line = e.line);
+  case B_NO_MSHR: return free_mshr(tables) < NUM_MSHRS;
+  case B_NO_WBE:  return !tables.wbe.valid;
+  case B_INSTALL: return !installing(e.line);
+  endswitch;
+end;
+
+procedure arbitrate(var a: Op);
+var chosen: boolean; p: Port; j: 0..RETRY_SIZE;
+begin
+  undefine a;
+  clear_delta(a.delta);
+  a.kind := K_NONE;
+  chosen := false;
+
+  -- empty slot of an install
+  if is_install(pipe[3]) then
+    a.kind := K_BUBBLE;
+    chosen := true;
+    if pipe[3].out = O_INSTALL then
+      a.out := O_INSTALL;
+      a.way := pipe[3].way;
+      a.line := pipe[3].line;
+      a.data := pipe[3].data;
+    else
+      a.out := O_DROP;
+    endif;
+  endif;
+
+  -- fill buffer
+  if !chosen & (fill_buf.st = FB_READY | (fill_buf.st = FB_WAIT & !tables.wbe.valid)) then
+    chosen := true;
+    a.kind := K_FILL;
+    a.mshr := fill_buf.mshr;
+    a.line := tables.mshr[a.mshr].line;
+    a.err := fill_buf.err;
+    if !a.err then a.data := fill_buf.data; endif;
+    a.retried := false;
+    fill_buf.st := FB_BUSY;
+    tables.mshr[a.mshr].filling := true;
+  endif;
+
+  -- oldest eligible retry entry
+  j := RETRY_SIZE;
+  for i := 0 to RETRY_SIZE - 1 do
+    if !chosen & j = RETRY_SIZE & i < retry_wait then
+      if retry_eligible(retry_q[i]) then j := i; endif;
+    endif;
+  endfor;
+  if j < RETRY_SIZE then
+    chosen := true;
+    a.kind := retry_q[j].kind;
+    a.line := retry_q[j].line;
+    a.port := retry_q[j].port;
+    a.id := retry_q[j].id;
+    if a.kind = K_WB then a.data := retry_q[j].data; endif;
+    a.retried := true;
+    retry_held := retry_held + 1;
+    for i := 0 to RETRY_SIZE - 2 do
+      if i >= j & i + 1 < retry_wait then retry_q[i] := retry_q[i + 1]; endif;
+    endfor;
+    retry_wait := retry_wait - 1;
+    undefine retry_q[retry_wait];
+  endif;
+
+  -- request ports, round robin, each holding a retry slot
+  if !chosen & retry_held + retry_wait < RETRY_SIZE then
+    if port_in[round].valid then p := round; else p := other(round); endif;
+    if port_in[p].valid then
+      chosen := true;
+      if port_in[p].kind = R_READ then a.kind := K_READ; else a.kind := K_WB; endif;
+      a.line := port_in[p].line;
+      a.port := p;
+      a.id := port_in[p].id;
+      if a.kind = K_WB then a.data := port_in[p].data; endif;
+      a.retried := false;
+      retry_held := retry_held + 1;
+      undefine port_in[p];
+      port_in[p].valid := false;
+      round := other(p);
+    endif;
+  endif;
+
+  -- prefetch queue
+  if !chosen & pf_queue.valid then
+    chosen := true;
+    a.kind := K_PF;
+    a.line := pf_queue.line;
+    a.retried := false;
+    undefine pf_queue;
+    pf_queue.valid := false;
+  endif;
+end;
+
+-- CYCLE
+function filling_way(w: Way): boolean;
+begin
+  for s: Stage do
+    if is_install(pipe[s]) then
+      if s >= 3 & pipe[s].out = O_INSTALL & pipe[s].way = w then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure cycle();
+var a: Op; o: Op;
+begin
+  -- Compare and decide
+  if pipe[2].kind != K_NONE & pipe[2].kind != K_BUBBLE then
+    o := pipe[2];
+    decide(o);
+    pipe[2] := o;
+  endif;
+
+  arbitrate(a);
+
+  -- Read at the edge that ends A, before the same-edge state write
+  if a.kind != K_NONE & a.kind != K_BUBBLE then
+    a.snap.tag := tag_ram;
+    a.snap.st := state_rf;
+  endif;
+
+  -- tag write of the install in D, in its empty slot
+  if is_install(pipe[3]) then
+    if pipe[3].out = O_INSTALL then
+      assert a.kind = K_BUBBLE "tag RAM read and written on one edge";
+      tag_ram := pipe[3].tag_row;
+    endif;
+  endif;
+
+  -- data RAM at the edge that ends D
+  o := pipe[3];
+  if o.kind != K_NONE then
+    if o.kind = K_BUBBLE then
+      if o.out = O_INSTALL then data_ram[o.way] := o.data; endif;
+      undefine o;
+      o.kind := K_NONE;
+      clear_delta(o.delta);
+    elsif o.out = O_HIT & o.kind = K_READ then
+      o.data := data_ram[o.way];
+    elsif o.out = O_HIT & o.kind = K_WB then
+      data_ram[o.way] := o.data;
+    elsif o.out = O_INSTALL then
+      if o.victim_dirty then o.victim_data := data_ram[o.way]; endif;
+    endif;
+    if is_install(o) then undefine o.tag_row; endif;
+  endif;
+  pipe[3] := o;
+
+  -- Finish
+  if pipe[5].kind != K_NONE & pipe[5].kind != K_BUBBLE then
+    finish(pipe[5]);
+  endif;
+
+  -- shift
+  retired[1] := retired[0];
+  retired[0] := pipe[5].delta;
+  for s := 5 to 2 by -1 do
+    pipe[s] := pipe[s - 1];
+  endfor;
+  pipe[1] := a;
+
+  -- The memory copy of a dirty line is dead until the line is written back.
+  for w: Way do
+    if state_rf.valid[w] & state_rf.dirty[w] & !filling_way(w) then
+      memory[tag_ram[w]] := 0;
+    endif;
+  endfor;
+
+  -- forget state writes that no op in R or C will forward
+  if !is_op(pipe[2]) then
+    clear_delta(retired[1]);
+    if !is_op(pipe[1]) then clear_delta(retired[0]); endif;
+  endif;
+end;
+
+-- ENVIRONMENT
+function active(): 0..2 * NUM_IDS + NUM_LINES;
+var n: 0..2 * NUM_IDS + NUM_LINES;
+begin
+  n := 0;
+  for p: Port do
+    for i: Id do
+      if requests[p][i].kind != R_NONE then n := n + 1; endif;
+    endfor;
+  endfor;
+  for x: Line do
+    if pf_owed[x] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function free_id(p: Port): 0..NUM_IDS;
+begin
+  for i: Id do
+    if requests[p][i].kind = R_NONE then return i; endif;
+  endfor;
+  return NUM_IDS;
+end;
+
+function has_request(p: Port; k: ReqKind; x: Line): boolean;
+begin
+  return exists i: Id do requests[p][i].kind = k & requests[p][i].line = x endexists;
+end;
+
+procedure offer(p: Port; k: ReqKind; x: Line; v: Value);
+var i: Id;
+begin
+  i := free_id(p);
+  undefine requests[p][i];
+  requests[p][i].kind := k;
+  requests[p][i].line := x;
+  if k = R_READ then
+    for u: Value do requests[p][i].allowed[u] := false; endfor;
+    requests[p][i].allowed[current[x]] := true;
+    for q: Port do
+      for n: Id do
+        if requests[q][n].kind = R_WB & requests[q][n].line = x then
+          requests[p][i].allowed[requests[q][n].data] := true;
+        endif;
+      endfor;
+    endfor;
+  else
+    requests[p][i].data := v;
+    for q: Port do
+      for n: Id do
+        if requests[q][n].kind = R_READ & requests[q][n].line = x then
+          requests[q][n].allowed[v] := true;
+        endif;
+      endfor;
+    endfor;
+  endif;
+  port_in[p].valid := true;
+  port_in[p].kind := k;
+  port_in[p].line := x;
+  port_in[p].id := i;
+  if k = R_WB then port_in[p].data := v; endif;
+end;
+
+-- START
+startstate
+begin
+  undefine tag_ram;
+  for w: Way do
+    state_rf.valid[w] := false;
+    state_rf.dirty[w] := false;
+    data_ram[w] := 0;
+  endfor;
+  state_rf.lru := 0;
+  for m: Mshr do
+    undefine tables.mshr[m];
+    tables.mshr[m].valid := false;
+  endfor;
+  undefine tables.wbe;
+  tables.wbe.valid := false;
+  undefine fill_buf;
+  fill_buf.st := FB_EMPTY;
+  retry_held := 0;
+  retry_wait := 0;
+  undefine retry_q;
+  undefine pf_queue;
+  pf_queue.valid := false;
+  for p: Port do
+    undefine port_in[p];
+    port_in[p].valid := false;
+    for i: Id do
+      undefine requests[p][i];
+      requests[p][i].kind := R_NONE;
+    endfor;
+  endfor;
+  round := 0;
+  for s: Stage do
+    undefine pipe[s];
+    pipe[s].kind := K_NONE;
+    clear_delta(pipe[s].delta);
+  endfor;
+  clear_delta(retired[0]);
+  clear_delta(retired[1]);
+  for x: Line do
+    memory[x] := 0;
+    current[x] := 0;
+    pf_owed[x] := false;
+  endfor;
+end;
+
+-- RULES
+rule "idle"
+  true
+==>
+begin
+  cycle();
+end;
+
+ruleset p: Port; x: Line do
+  rule "read"
+    !port_in[p].valid & free_id(p) < NUM_IDS & !has_request(p, R_WB, x) & active() < MAX_ACTIVE
+  ==>
+  begin
+    cycle();
+    offer(p, R_READ, x, 0);
+  end;
+endruleset;
+
+-- The L2 never looks at data, so each write-back carries the value that
+-- differs from the line's newest one, which makes every lost or misordered
+-- write visible with two values.
+function fresh_value(x: Line): Value;
+var v: Value;
+begin
+  v := current[x];
+  for q: Port do
+    for n: Id do
+      if requests[q][n].kind = R_WB & requests[q][n].line = x then
+        v := requests[q][n].data;
+      endif;
+    endfor;
+  endfor;
+  if v = 0 then return 1; else return 0; endif;
+end;
+
+ruleset p: Port; x: Line do
+  rule "write-back"
+    !port_in[p].valid & free_id(p) < NUM_IDS & active() < MAX_ACTIVE
+    & !has_request(p, R_WB, x) & !has_request(p, R_READ, x)
+  ==>
+  var v: Value;
+  begin
+    v := fresh_value(x);
+    cycle();
+    offer(p, R_WB, x, v);
+  end;
+endruleset;
+
+ruleset x: Line do
+  rule "prefetch"
+    !pf_queue.valid & !pf_owed[x] & active() < MAX_ACTIVE
+  ==>
+  begin
+    cycle();
+    pf_queue.valid := true;
+    pf_queue.line := x;
+    pf_owed[x] := true;
+  end;
+endruleset;
+
+ruleset m: Mshr; e: boolean do
+  rule "fill"
+    tables.mshr[m].valid & tables.mshr[m].pending & fill_buf.st = FB_EMPTY
+  ==>
+  var x: Line;
+  begin
+    x := tables.mshr[m].line;
+    cycle();
+    tables.mshr[m].pending := false;
+    fill_buf.st := FB_READY;
+    fill_buf.mshr := m;
+    fill_buf.err := e;
+    if !e then fill_buf.data := memory[x]; endif;
+  end;
+endruleset;
+
+rule "write ack"
+  tables.wbe.valid
+==>
+begin
+  cycle();
+  undefine tables.wbe;
+  tables.wbe.valid := false;
+end;
+
+-- CHECKS
+function hit_way_now(x: Line): 0..NUM_WAYS;
+var r: Row;
+begin
+  r.tag := tag_ram;
+  r.st := state_rf;
+  return hit_way(r, x);
+end;
+
+function line_count(x: Line): 0..NUM_WAYS + NUM_MSHRS + 1;
+var n: 0..NUM_WAYS + NUM_MSHRS + 1; r: Row; t: Tables;
+begin
+  r.tag := tag_ram;
+  r.st := state_rf;
+  apply_delta(r, retired[1]);
+  apply_delta(r, retired[0]);
+  for s := 5 to 3 by -1 do
+    apply_delta(r, pipe[s].delta);
+  endfor;
+  t := view_tables();
+  n := 0;
+  for w: Way do
+    if r.st.valid[w] & r.tag[w] = x then n := n + 1; endif;
+  endfor;
+  for m: Mshr do
+    if t.mshr[m].valid & t.mshr[m].line = x then n := n + 1; endif;
+  endfor;
+  if t.wbe.valid & t.wbe.line = x then n := n + 1; endif;
+  return n;
+end;
+
+invariant "each line in at most one way or entry"
+  forall x: Line do line_count(x) <= 1 endforall;
+
+function pipe_empty(): boolean;
+begin
+  return forall s: Stage do pipe[s].kind = K_NONE endforall;
+end;
+
+-- With the bank idle every line's last written data sits in its way, its
+-- write-back entry or the memory.
+invariant "no dirty data lost"
+  pipe_empty() & retry_wait = 0 ->
+  forall x: Line do
+    mshr_of(tables, x) = NUM_MSHRS
+    -> (hit_way_now(x) < NUM_WAYS
+          -> data_ram[hit_way_now(x)] = current[x]
+             & (!state_rf.dirty[hit_way_now(x)] -> memory[x] = current[x]))
+       & (hit_way_now(x) = NUM_WAYS -> memory[x] = current[x])
+  endforall;
+
+liveness "bank drains"
+  pipe_empty() & retry_wait = 0 & retry_held = 0 & !pf_queue.valid
+  & !tables.wbe.valid
+  & (forall p: Port do !port_in[p].valid
+       & forall i: Id do requests[p][i].kind = R_NONE endforall endforall)
+  & (forall m: Mshr do !tables.mshr[m].valid endforall)
+  & (forall x: Line do !pf_owed[x] endforall);
