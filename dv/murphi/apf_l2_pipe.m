@@ -86,7 +86,11 @@ type
     port:    Port;
     id:      Id;
     data:    Value;
+    in_pipe: boolean;
     blocker: Blocker;
+    block_mshr: Mshr;
+    block_port: Port;    -- install: request of its retry entry
+    block_id:   Id;
   end;
 
   FillEntry: record
@@ -109,6 +113,9 @@ type
     out:     Outcome;
     way:     Way;
     blocker: Blocker;
+    block_mshr: Mshr;
+    block_port: Port;
+    block_id:   Id;
     late:    boolean;
     victim_dirty: boolean;
     victim_line:  Line;
@@ -141,8 +148,8 @@ var
   -- TABLES
   tables:     Tables;
   fill_buf:   FillEntry;
-  retry_held: Slots;
-  retry_wait: Slots;
+  retry_held: Slots;   -- reservations of ops from the ports
+  retry_wait: Slots;   -- entries, oldest first, waiting or in the pipe
   retry_q:    array [0..RETRY_SIZE - 1] of RetryEntry;
   pf_queue:   record valid: boolean; line: Line; end;
   port_in:    array [Port] of PortInput;
@@ -171,7 +178,8 @@ end;
 
 function is_install(o: Op): boolean;
 begin
-  return o.kind = K_FILL | (o.kind = K_WB & o.retried);
+  if o.kind = K_FILL then return !o.err; endif;
+  return o.kind = K_WB & o.retried;
 end;
 
 procedure apply_delta(var r: Row; d: Delta);
@@ -198,8 +206,9 @@ begin
   d.active := false;
 end;
 
--- table changes of one decided op; used for forwarding and at F
-procedure apply_tables(var t: Tables; o: Op);
+-- Table changes of one decided op, applied at F and forwarded. A free is
+-- never forwarded.
+procedure apply_tables(var t: Tables; o: Op; forward: boolean);
 begin
   switch o.kind
   case K_READ:
@@ -232,7 +241,7 @@ begin
       t.mshr[o.mshr].pending := true;
     endif;
   case K_FILL:
-    if o.out = O_INSTALL | o.out = O_ERROR then
+    if (o.out = O_INSTALL | o.out = O_ERROR) & !forward then
       undefine t.mshr[o.mshr];
       t.mshr[o.mshr].valid := false;
     endif;
@@ -245,10 +254,9 @@ begin
 end;
 
 -- VISIBILITY
--- The younger op sees its Read snapshot with every older op's state and tag
--- write applied whose array write had not returned at its Read, including the
--- one that lands on the same edge, and the tables with the changes of every
--- older op still in the pipe.
+-- The Read snapshot misses the state writes of the five older slots, the one
+-- on its own edge included, so C forwards those of D, E, F and the two ops
+-- that left F in the two cycles before.
 function view_row(snap: Row): Row;
 var r: Row;
 begin
@@ -261,13 +269,13 @@ begin
   return r;
 end;
 
-function view_tables(): Tables;
+function view_tables(forward: boolean): Tables;
 var t: Tables;
 begin
   t := tables;
   for s := 5 to 3 by -1 do
-    if pipe[s].kind != K_NONE & pipe[s].kind != K_BUBBLE then
-      apply_tables(t, pipe[s]);
+    if is_op(pipe[s]) then
+      apply_tables(t, pipe[s], forward);
     endif;
   endfor;
   return t;
@@ -329,27 +337,28 @@ begin
   return r.st.lru;
 end;
 
--- An install's data lands at the Decide edge of its empty slot, after its
--- Finish, so an op issued in the two slots between them must not use the line.
-function installing_ahead(x: Line): boolean;
+-- write-back install of the line in the pipe, other than the op itself
+function install_entry(x: Line; o: Op): 0..RETRY_SIZE;
 begin
-  for s := 3 to 4 do
-    if is_install(pipe[s]) then
-      if pipe[s].out = O_INSTALL & pipe[s].line = x then return true; endif;
+  for i := 0 to RETRY_SIZE - 1 do
+    if i < retry_wait then
+      if retry_q[i].in_pipe & retry_q[i].kind = K_WB & retry_q[i].line = x
+         & !(o.retried & retry_q[i].port = o.port & retry_q[i].id = o.id) then
+        return i;
+      endif;
     endif;
   endfor;
-  return false;
+  return RETRY_SIZE;
 end;
 
-function installing(x: Line): boolean;
+function entry_of(p: Port; i: Id): 0..RETRY_SIZE;
 begin
-  for s: Stage do
-    if is_install(pipe[s]) & pipe[s].line = x then return true; endif;
-    if pipe[s].kind = K_BUBBLE then
-      if pipe[s].out = O_INSTALL & pipe[s].line = x then return true; endif;
+  for j := 0 to RETRY_SIZE - 1 do
+    if j < retry_wait then
+      if retry_q[j].port = p & retry_q[j].id = i then return j; endif;
     endif;
   endfor;
-  return false;
+  return RETRY_SIZE;
 end;
 
 -- COMPARE AND DECIDE
@@ -359,80 +368,83 @@ begin
   o.blocker := b;
 end;
 
-procedure set_install(var o: Op; r: Row; t: Tables; w: Way; dirty: boolean);
+procedure set_touch(var o: Op; w: Way; dirty: boolean);
 begin
-  o.out := O_INSTALL;
   o.way := w;
-  o.victim_dirty := r.st.valid[w] & r.st.dirty[w];
-  if o.victim_dirty then o.victim_line := r.tag[w]; endif;
-  o.tag_row := r.tag;
-  o.tag_row[w] := o.line;
   o.delta.active := true;
   o.delta.way := w;
-  o.delta.w_tag := true;
-  o.delta.tag := o.line;
-  o.delta.w_valid := true;
+  o.delta.w_tag := false;
+  o.delta.w_valid := false;
   o.delta.w_dirty := dirty;
   o.delta.w_lru := true;
   o.delta.lru := other(w);
 end;
 
+procedure set_install(var o: Op; r: Row; w: Way; dirty: boolean);
+begin
+  o.out := O_INSTALL;
+  set_touch(o, w, dirty);
+  o.delta.w_tag := true;
+  o.delta.tag := o.line;
+  o.delta.w_valid := true;
+  o.victim_dirty := r.st.valid[w] & r.st.dirty[w];
+  if o.victim_dirty then o.victim_line := r.tag[w]; endif;
+  o.tag_row := r.tag;
+  o.tag_row[w] := o.line;
+end;
+
 procedure decide(var o: Op);
-var r: Row; t: Tables; h: 0..NUM_WAYS; m: 0..NUM_MSHRS; f: 0..NUM_MSHRS; w: Way;
+var r: Row; t: Tables; h: 0..NUM_WAYS; m: 0..NUM_MSHRS; f: 0..NUM_MSHRS;
+    w: Way; e: 0..RETRY_SIZE; wbe_hit: boolean;
 begin
   r := view_row(o.snap);
-  t := view_tables();
+  t := view_tables(true);
   undefine o.snap;
   clear_delta(o.delta);
   h := hit_way(r, o.line);
   m := mshr_of(t, o.line);
   f := free_mshr(t);
-  if (o.kind = K_READ | o.kind = K_WB) & installing_ahead(o.line) then
-    set_retry(o, B_INSTALL);
-    return;
-  endif;
+  e := install_entry(o.line, o);
+  wbe_hit := t.wbe.valid & t.wbe.line = o.line;
   switch o.kind
   case K_READ:
-    if h < NUM_WAYS then
-      o.out := O_HIT;
-      o.way := h;
-      o.delta.active := true;
-      o.delta.way := h;
-      o.delta.w_tag := false;
-      o.delta.w_valid := false;
-      o.delta.w_dirty := false;
-      o.delta.w_lru := true;
-      o.delta.lru := other(h);
+    if wbe_hit then
+      set_retry(o, B_WBE);
+    elsif e < RETRY_SIZE then
+      set_retry(o, B_INSTALL);
+      o.block_port := retry_q[e].port;
+      o.block_id := retry_q[e].id;
     elsif m < NUM_MSHRS then
       if t.mshr[m].filling | t.mshr[m].count = NUM_TARGETS then
         set_retry(o, B_MSHR);
+        o.block_mshr := m;
       else
         o.out := O_MERGE;
         o.mshr := m;
         o.late := t.mshr[m].pf;
       endif;
-    elsif t.wbe.valid & t.wbe.line = o.line then
-      set_retry(o, B_WBE);
-    elsif f = NUM_MSHRS then
-      set_retry(o, B_NO_MSHR);
-    else
+    elsif h < NUM_WAYS then
+      o.out := O_HIT;
+      set_touch(o, h, false);
+    elsif f < NUM_MSHRS then
       o.out := O_MISS;
       o.mshr := f;
+    else
+      set_retry(o, B_NO_MSHR);
     endif;
   case K_WB:
-    if h < NUM_WAYS then
-      o.out := O_HIT;
-      o.way := h;
-      o.delta.active := true;
-      o.delta.way := h;
-      o.delta.w_tag := false;
-      o.delta.w_valid := false;
-      o.delta.w_dirty := true;
-      o.delta.w_lru := false;
+    if wbe_hit then
+      set_retry(o, B_WBE);
+    elsif e < RETRY_SIZE then
+      set_retry(o, B_INSTALL);
+      o.block_port := retry_q[e].port;
+      o.block_id := retry_q[e].id;
     elsif m < NUM_MSHRS then
       set_retry(o, B_MSHR);
-    elsif t.wbe.valid & t.wbe.line = o.line then
-      set_retry(o, B_WBE);
+      o.block_mshr := m;
+    elsif h < NUM_WAYS then
+      o.out := O_HIT;
+      set_touch(o, h, true);
     elsif !o.retried then
       set_retry(o, B_NONE);
     else
@@ -440,12 +452,12 @@ begin
       if r.st.valid[w] & r.st.dirty[w] & t.wbe.valid then
         set_retry(o, B_NO_WBE);
       else
-        set_install(o, r, t, w, true);
+        set_install(o, r, w, true);
       endif;
     endif;
   case K_PF:
-    if h < NUM_WAYS | m < NUM_MSHRS | (t.wbe.valid & t.wbe.line = o.line)
-       | retry_has_line(o.line) | pf_mshrs(t) >= PF_LIMIT | f = NUM_MSHRS then
+    if h < NUM_WAYS | m < NUM_MSHRS | wbe_hit | retry_has_line(o.line)
+       | pf_mshrs(t) >= PF_LIMIT | f = NUM_MSHRS then
       o.out := O_DROP;
     else
       o.out := O_MISS;
@@ -460,7 +472,7 @@ begin
       if r.st.valid[w] & r.st.dirty[w] & t.wbe.valid then
         o.out := O_WAIT;
       else
-        set_install(o, r, t, w, false);
+        set_install(o, r, w, false);
       endif;
     endif;
   else
@@ -495,24 +507,48 @@ begin
   pf_owed[x] := false;
 end;
 
-procedure release_slot();
+-- An op from a port gives back its reservation and writes a new entry when
+-- it retries. An op from the queue keeps its entry and place, and frees it or
+-- writes its new blocker.
+procedure retry_finish(o: Op);
+var j: 0..RETRY_SIZE;
 begin
-  assert retry_held > 0 "retry slot released twice";
-  retry_held := retry_held - 1;
-end;
-
-procedure to_retry(o: Op);
-begin
-  release_slot();
-  assert retry_wait < RETRY_SIZE "retry queue overflow";
-  undefine retry_q[retry_wait];
-  retry_q[retry_wait].kind := o.kind;
-  retry_q[retry_wait].line := o.line;
-  retry_q[retry_wait].port := o.port;
-  retry_q[retry_wait].id := o.id;
-  if o.kind = K_WB then retry_q[retry_wait].data := o.data; endif;
-  retry_q[retry_wait].blocker := o.blocker;
-  retry_wait := retry_wait + 1;
+  if o.retried then
+    j := entry_of(o.port, o.id);
+    assert j < RETRY_SIZE & retry_q[j].in_pipe "retry entry lost";
+  else
+    assert retry_held > 0 "retry reservation lost";
+    retry_held := retry_held - 1;
+    if o.out = O_RETRY then
+      assert retry_wait < RETRY_SIZE "retry queue overflow";
+      j := retry_wait;
+      undefine retry_q[j];
+      retry_q[j].kind := o.kind;
+      retry_q[j].line := o.line;
+      retry_q[j].port := o.port;
+      retry_q[j].id := o.id;
+      if o.kind = K_WB then retry_q[j].data := o.data; endif;
+      retry_wait := retry_wait + 1;
+    endif;
+  endif;
+  if o.out = O_RETRY then
+    retry_q[j].in_pipe := false;
+    retry_q[j].blocker := o.blocker;
+    undefine retry_q[j].block_mshr;
+    undefine retry_q[j].block_port;
+    undefine retry_q[j].block_id;
+    if o.blocker = B_MSHR then retry_q[j].block_mshr := o.block_mshr; endif;
+    if o.blocker = B_INSTALL then
+      retry_q[j].block_port := o.block_port;
+      retry_q[j].block_id := o.block_id;
+    endif;
+  elsif o.retried then
+    for i := 0 to RETRY_SIZE - 2 do
+      if i >= j & i + 1 < retry_wait then retry_q[i] := retry_q[i + 1]; endif;
+    endfor;
+    retry_wait := retry_wait - 1;
+    undefine retry_q[retry_wait];
+  endif;
 end;
 
 procedure victim_out(o: Op);
@@ -536,38 +572,33 @@ begin
   case K_READ:
     switch o.out
     case O_HIT:
-      release_slot();
       answer_read(o.port, o.id, o.data, false);
     case O_MERGE:
       assert tables.mshr[o.mshr].valid & tables.mshr[o.mshr].line = o.line "merge into a lost MSHR";
-      release_slot();
-      apply_tables(tables, o);
+      apply_tables(tables, o, false);
     case O_MISS:
       assert !tables.mshr[o.mshr].valid "MSHR allocated twice";
       assert !(tables.wbe.valid & tables.wbe.line = o.line) "memory read while a write of the line is out";
-      release_slot();
-      apply_tables(tables, o);
-    case O_RETRY:
-      to_retry(o);
+      apply_tables(tables, o, false);
+    else
     endswitch;
+    retry_finish(o);
   case K_WB:
     switch o.out
     case O_HIT:
-      release_slot();
       answer_wb(o.port, o.id);
-    case O_RETRY:
-      to_retry(o);
     case O_INSTALL:
-      release_slot();
       answer_wb(o.port, o.id);
       victim_out(o);
+    else
     endswitch;
+    retry_finish(o);
   case K_PF:
     if o.out = O_DROP then
       fill_done(o.line);
     else
       assert !tables.mshr[o.mshr].valid "MSHR allocated twice";
-      apply_tables(tables, o);
+      apply_tables(tables, o, false);
     endif;
   case K_FILL:
     switch o.out
@@ -588,7 +619,7 @@ begin
       endfor;
       if tables.mshr[o.mshr].owes then fill_done(o.line); endif;
       if o.out = O_INSTALL then victim_out(o); endif;
-      apply_tables(tables, o);
+      apply_tables(tables, o, false);
       undefine fill_buf;
       fill_buf.st := FB_EMPTY;
     endswitch;
@@ -599,18 +630,20 @@ end;
 -- ARBITRATE
 function retry_eligible(e: RetryEntry): boolean;
 begin
+  if e.in_pipe then return false; endif;
   switch e.blocker
   case B_NONE:    return true;
-  case B_MSHR:    return mshr_of(tables, e.line) = NUM_MSHRS;
-  case B_WBE:     return !(tables.wbe.valid & tables.wbe.line = e.line);
+  case B_MSHR:    return !tables.mshr[e.block_mshr].valid | tables.mshr[e.block_mshr].line != e.line;
+  case B_WBE:     return !tables.wbe.valid | tables.wbe.line != e.line;
   case B_NO_MSHR: return free_mshr(tables) < NUM_MSHRS;
   case B_NO_WBE:  return !tables.wbe.valid;
-  case B_INSTALL: return !installing(e.line);
+  case B_INSTALL: return entry_of(e.block_port, e.block_id) = RETRY_SIZE
+                         | retry_q[entry_of(e.block_port, e.block_id)].line != e.line;
   endswitch;
 end;
 
 procedure arbitrate(var a: Op);
-var chosen: boolean; p: Port; j: 0..RETRY_SIZE;
+var chosen: boolean; spaced: boolean; p: Port; j: 0..RETRY_SIZE;
 begin
   undefine a;
   clear_delta(a.delta);
@@ -624,15 +657,18 @@ begin
     if pipe[3].out = O_INSTALL then
       a.out := O_INSTALL;
       a.way := pipe[3].way;
-      a.line := pipe[3].line;
       a.data := pipe[3].data;
     else
       a.out := O_DROP;
     endif;
   endif;
 
+  -- no install while another install of the set is in R or C
+  spaced := !is_install(pipe[1]) & !is_install(pipe[2]);
+
   -- fill buffer
-  if !chosen & (fill_buf.st = FB_READY | (fill_buf.st = FB_WAIT & !tables.wbe.valid)) then
+  if !chosen & (fill_buf.st = FB_READY | (fill_buf.st = FB_WAIT & !tables.wbe.valid))
+     & (spaced | fill_buf.err) then
     chosen := true;
     a.kind := K_FILL;
     a.mshr := fill_buf.mshr;
@@ -648,7 +684,7 @@ begin
   j := RETRY_SIZE;
   for i := 0 to RETRY_SIZE - 1 do
     if !chosen & j = RETRY_SIZE & i < retry_wait then
-      if retry_eligible(retry_q[i]) then j := i; endif;
+      if retry_eligible(retry_q[i]) & (spaced | retry_q[i].kind != K_WB) then j := i; endif;
     endif;
   endfor;
   if j < RETRY_SIZE then
@@ -659,29 +695,26 @@ begin
     a.id := retry_q[j].id;
     if a.kind = K_WB then a.data := retry_q[j].data; endif;
     a.retried := true;
-    retry_held := retry_held + 1;
-    for i := 0 to RETRY_SIZE - 2 do
-      if i >= j & i + 1 < retry_wait then retry_q[i] := retry_q[i + 1]; endif;
-    endfor;
-    retry_wait := retry_wait - 1;
-    undefine retry_q[retry_wait];
+    retry_q[j].in_pipe := true;
   endif;
 
-  -- request ports, round robin, each holding a retry slot
-  if !chosen & retry_held + retry_wait < RETRY_SIZE then
+  -- request ports, round robin; without a retry entry to reserve nothing issues
+  if !chosen then
     if port_in[round].valid then p := round; else p := other(round); endif;
     if port_in[p].valid then
       chosen := true;
-      if port_in[p].kind = R_READ then a.kind := K_READ; else a.kind := K_WB; endif;
-      a.line := port_in[p].line;
-      a.port := p;
-      a.id := port_in[p].id;
-      if a.kind = K_WB then a.data := port_in[p].data; endif;
-      a.retried := false;
-      retry_held := retry_held + 1;
-      undefine port_in[p];
-      port_in[p].valid := false;
-      round := other(p);
+      if retry_held + retry_wait < RETRY_SIZE then
+        if port_in[p].kind = R_READ then a.kind := K_READ; else a.kind := K_WB; endif;
+        a.line := port_in[p].line;
+        a.port := p;
+        a.id := port_in[p].id;
+        if a.kind = K_WB then a.data := port_in[p].data; endif;
+        a.retried := false;
+        retry_held := retry_held + 1;
+        undefine port_in[p];
+        port_in[p].valid := false;
+        round := other(p);
+      endif;
     endif;
   endif;
 
@@ -992,7 +1025,7 @@ begin
   for s := 5 to 3 by -1 do
     apply_delta(r, pipe[s].delta);
   endfor;
-  t := view_tables();
+  t := view_tables(false);
   n := 0;
   for w: Way do
     if r.st.valid[w] & r.tag[w] = x then n := n + 1; endif;
