@@ -12,3 +12,8 @@ rtl/apf_l2_event_merge.sv
 rtl/apf_l2_mem_arbiter.sv
 rtl/apf_l2_counters.sv
 rtl/apf_l2_regs.sv
+rtl/apf_l2_mshr.sv
+rtl/apf_l2_wb.sv
+rtl/apf_l2_retry.sv
+rtl/apf_l2_pfq.sv
+rtl/apf_l2_bank.sv

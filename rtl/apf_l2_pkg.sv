@@ -224,4 +224,48 @@ package apf_l2_pkg;
     return MemIdW'(bank << entry_w) | entry;
   endfunction
 
+  // BANK INTERNALS
+  localparam int unsigned PortW = 1;  // request port of a target or a response
+
+  // Read target of an MSHR and the port of a queued response
+  typedef struct packed {
+    logic [PortW-1:0]  port;
+    logic [ReqIdW-1:0] id;
+  } l2_target_t;
+
+  // Update of an MSHR that an op decides at D and makes at the end of its F
+  typedef enum logic [2:0] {
+    MshrNone          = 3'd0,
+    MshrAllocDemand   = 3'd1,  // read miss, the read is the first target
+    MshrAllocPrefetch = 3'd2,  // L2 prefetch miss, owes a fill done
+    MshrMerge         = 3'd3,  // read target added, a prefetch MSHR turns demand
+    MshrFree          = 3'd4   // fill or error fill finished
+  } mshr_update_e;
+
+  // Update of the retry queue that an op decides at D and makes at the end of its F
+  typedef enum logic [2:0] {
+    RetryNone    = 3'd0,  // op without a retry entry or reservation
+    RetryRelease = 3'd1,  // op from a port finished, its reservation is given back
+    RetryWrite   = 3'd2,  // op from a port retries into its reserved entry
+    RetryRewrite = 3'd3,  // op from the queue retries, keeping its entry and age
+    RetryFree    = 3'd4   // op from the queue finished
+  } retry_update_e;
+
+  // Counter events of one bank in one cycle
+  typedef struct packed {
+    logic read_hit;
+    logic read_miss;
+    logic merge;
+    logic late_merge;
+    logic write_back_miss;
+    logic retry;
+    logic prefetch_drop;  // at the lookup, the age limit, a flush or a full hint register
+    logic prefetch_fill;
+    logic llc_hint;
+    logic dirty_eviction;
+    logic memory_error;
+    logic age_out;
+    logic discarded_fill_done;
+  } l2_bank_count_t;
+
 endpackage
