@@ -54,6 +54,7 @@ type
     line: Line;
     prefetch: boolean;                  -- prefetch kind and mark, cleared by a late merge
     owes: boolean;                      -- owes a fill done
+    discard: boolean;                   -- owed one from before an engine reset
     filling: boolean;                   -- its fill waits for a write-back entry
     count: TargetCount;
     target: array[TargetIndex] of Target;
@@ -278,6 +279,11 @@ begin
     if readData[m].valid & readData[m].buffered then count := count + 1; endif;
   endfor;
   return count;
+end;
+
+function Draining(): boolean;
+begin
+  return exists m: Mshr do mshr[m].valid & mshr[m].discard endexists;
 end;
 
 function Intake(): boolean;
@@ -512,6 +518,7 @@ begin
       mshr[m].line := x;
       mshr[m].prefetch := false;
       mshr[m].owes := false;
+      mshr[m].discard := false;
       mshr[m].filling := false;
       mshr[m].count := 1;
       mshr[m].target[0].port := p;
@@ -622,6 +629,7 @@ begin
         mshr[m].line := x;
         mshr[m].prefetch := true;
         mshr[m].owes := true;
+        mshr[m].discard := false;
         mshr[m].filling := false;
         mshr[m].count := 0;
         SendRead(m, x, true);
@@ -710,7 +718,7 @@ end;
 -- PREFETCH PORT
 ruleset x: Line; l: Level do
   rule "prefetch taken"
-    !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE
+    !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE & !Draining()
     & InFlightCount() < ENGINE_CAP
   ==>
   begin
@@ -726,6 +734,25 @@ rule "prefetch issue"
 ==>
 begin
   Prefetch();
+end;
+
+-- The engine forgets its prefetches. Queued ones are removed and owed fill dones are
+-- discarded, and the port waits until the MSHRs that owed one have filled.
+rule "engine reset"
+  true
+==>
+begin
+  for x: Line do
+    inFlight[x] := false;
+  endfor;
+  undefine prefetchQueue;
+  prefetchQueue.valid := false;
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].owes then
+      mshr[m].owes := false;
+      mshr[m].discard := true;
+    endif;
+  endfor;
 end;
 
 rule "prefetch aged out"
