@@ -16,4 +16,6 @@ rtl/apf_l2_mshr.sv
 rtl/apf_l2_wb.sv
 rtl/apf_l2_retry.sv
 rtl/apf_l2_pfq.sv
+rtl/apf_l2_bank_compare.sv
+rtl/apf_l2_bank_fill.sv
 rtl/apf_l2_bank.sv
