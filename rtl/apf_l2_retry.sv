@@ -406,7 +406,8 @@ module apf_l2_retry
 
   a_own_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   finish_rewrite || finish_free |-> valid_q[finish.index] && in_pipe_q[finish.index]);
+                   finish_rewrite || finish_free
+                   |-> valid_q[finish.index] && in_pipe_q[finish.index]);
 
   a_issue_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> issue_valid_o);
