@@ -170,7 +170,9 @@ module apf_l2_retry
 
   // BLOCKERS
   // Eligibility is formed from the current tables in every cycle, so a blocker that went away
-  // before its entry was written still lets the entry issue.
+  // before its entry was written still lets the entry issue. An install can free its entry
+  // before the op that it blocked is written, and that op may then take the same entry, so an
+  // entry never waits on itself.
   logic [Entries-1:0] blocker_gone;
 
   always_comb begin
@@ -193,7 +195,8 @@ module apf_l2_retry
         end
       end
       for (int r = 0; r < Entries; r++) begin
-        if (blocker_index_q[i] == BlockerW'(r) && valid_q[r] && line_q[r] == line_q[i]) begin
+        if (r != i && blocker_index_q[i] == BlockerW'(r) && valid_q[r] && line_q[r] == line_q[i])
+        begin
           install_held = 1'b1;
         end
       end
