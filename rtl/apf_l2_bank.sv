@@ -215,16 +215,18 @@ module apf_l2_bank
     logic [StateW-1:0]  row;
   } state_write_t;
 
-  // Tree pseudo-LRU: each parent on the path points away from the touched way
+  // Tree pseudo-LRU: each parent on the path points away from the touched way. Parent p of leaf
+  // Ways + w at level l is {1, w} >> (l + 1), and bit l of w says which child the path took.
   function automatic logic [StateW-1:0] touch(input logic [StateW-1:0] row,
                                               input logic [WayW-1:0] way);
     logic [StateW-1:0] result;
-    int unsigned node;
+    logic [WayW:0] leaf;
+    logic [WayW:0] parent;
     result = row;
-    node = int'(way) + Ways;
+    leaf = {1'b1, way};
     for (int level = 0; level < WayW; level++) begin
-      result[3*Ways+node/2-1] = (node % 2 == 0);
-      node = node / 2;
+      parent = leaf >> (level + 1);
+      result[3*Ways+int'(parent)-1] = !way[level];
     end
     return result;
   endfunction
@@ -809,7 +811,7 @@ module apf_l2_bank
     data_line = op_d_q.req.data;
     if (bubble_d_valid_q) begin
       data_req = bubble_d_q.write;
-      data_write = 1'b1;
+      data_write = bubble_d_q.write;
       data_set = bubble_d_q.set;
       data_way = bubble_d_q.way;
       data_line = bubble_d_q.data;
@@ -990,7 +992,7 @@ module apf_l2_bank
       .accepted_o(rsp_accepted),
       .valid_o   (rsp_valid_o),
       .data_o    (rsp_head),
-      .pop_i     (rsp_ready_i),
+      .pop_i     (rsp_ready_i && rsp_valid_o),
       .count_o   (rsp_count)
   );
 

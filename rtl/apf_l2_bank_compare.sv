@@ -129,12 +129,12 @@ module apf_l2_bank_compare
   end
 
   always_comb begin
-    int unsigned node;
-    node = 1;
+    logic [WayW:0] node;
+    node = (WayW + 1)'(1);
     for (int level = 0; level < WayW; level++) begin
-      node = 2 * node + int'(replace[node-1]);
+      node = {node[WayW-1:0], replace[int'(node)-1]};
     end
-    tree_way = WayW'(node - Ways);
+    tree_way = node[WayW-1:0];
   end
 
   always_comb begin
