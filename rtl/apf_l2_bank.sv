@@ -50,8 +50,8 @@ module apf_l2_bank
 
     // STATUS
     output logic sweep_busy_o,
-    output logic drain_o,          // a fill done owed from before an engine reset
-    output logic prefetch_held_o,  // a prefetch whose fill done is not yet in the event FIFO
+    output logic drain_o,         // a fill done owed from before an engine reset
+    output logic prefetch_held_o, // a prefetch whose fill done is not yet in the event FIFO
 
     // REQUESTS
     // Heads of the input queues, valid only when for this bank. Pop takes the head.
@@ -131,105 +131,61 @@ module apf_l2_bank
   end
 
   // TYPES
-  typedef enum logic [3:0] {
-    OutNone,     // walk step of an invalid way
-    OutHit,
-    OutMerge,
-    OutMiss,     // MSHR allocated
-    OutRetry,
-    OutDrop,     // prefetch ends with a fill done
-    OutHint,     // LLC prefetch hint written
-    OutInstall,  // also the eviction of a walk step
-    OutWait,     // fill or walk step without a write-back entry
-    OutError
-  } outcome_e;
-
   typedef struct packed {
-    logic                 valid;
-    op_e                  op;
-    logic                 retried;      // issued from the retry queue
-    logic [RetryW-1:0]    retry_index;
-    logic [PortW-1:0]     port;
-    ReqT                  req;          // a fill carries its line data in req.data
-    logic [LineW-1:0]     line;
-    logic [SetW-1:0]      set;
-    logic                 llc;          // prefetch to the LLC only
-    logic [SourceW-1:0]   source;       // of a prefetch or a drop
-    logic [FillW-1:0]     fill_index;
-    logic [MshrW-1:0]     mshr;
-    logic                 error;        // fill with an error
-    logic [WayW-1:0]      walk_way;
-    logic                 stale;        // prefetch taken before an engine reset
-    logic [NeedW-1:0]     rsp_need;
-    logic [1:0]           event_need;
+    logic               valid;
+    op_e                op;
+    logic               retried;      // issued from the retry queue
+    logic [RetryW-1:0]  retry_index;
+    logic [PortW-1:0]   port;
+    ReqT                req;          // a fill carries its line data in req.data
+    logic [LineW-1:0]   line;
+    logic [SetW-1:0]    set;
+    logic               llc;          // prefetch to the LLC only
+    logic [SourceW-1:0] source;       // of a prefetch or a drop
+    logic [FillW-1:0]   fill_index;
+    logic [MshrW-1:0]   mshr;
+    logic               error;        // fill with an error
+    logic [WayW-1:0]    walk_way;
+    logic               stale;        // prefetch taken before an engine reset
+    logic [NeedW-1:0]   rsp_need;
+    logic [1:0]         event_need;
   } op_t;
 
   // Compare results, registered at the end of C
   typedef struct packed {
-    logic [StateW-1:0]              row;
-    logic                           hit;
-    logic [WayW-1:0]                hit_way;
-    logic [SourceW-1:0]             hit_source;
-    logic [WayW-1:0]                victim_way;
-    logic [LineW-1:0]               victim_line;
-    logic [SourceW-1:0]             victim_source;
-    logic [Ways-1:0][TagWayW-1:0]   install_row;
-    logic                           mshr_match;
-    logic [MshrW-1:0]               mshr_index;
-    logic                           mshr_filling;
-    logic                           mshr_full;
-    logic                           mshr_prefetch;
-    logic [SourceW-1:0]             mshr_source;
-    logic                           wb_match;
-    logic [WbW-1:0]                 wb_index;
-    logic                           retry_match;
-    logic                           install_match;
-    logic [RetryW-1:0]              install_index;
+    logic [StateW-1:0]            row;
+    logic                         hit;
+    logic [WayW-1:0]              hit_way;
+    logic [SourceW-1:0]           hit_source;
+    logic [WayW-1:0]              victim_way;
+    logic [LineW-1:0]             victim_line;
+    logic [SourceW-1:0]           victim_source;
+    logic [Ways-1:0][TagWayW-1:0] install_row;
+    logic                         mshr_match;
+    logic [MshrW-1:0]             mshr_index;
+    logic                         mshr_filling;
+    logic                         mshr_full;
+    logic                         mshr_prefetch;
+    logic [SourceW-1:0]           mshr_source;
+    logic                         wb_match;
+    logic [WbW-1:0]               wb_index;
+    logic                         retry_match;
+    logic                         install_match;
+    logic [RetryW-1:0]            install_index;
   } compare_t;
 
-  // Decision of D, carried to F
   typedef struct packed {
-    outcome_e             outcome;
-    blocker_e             blocker;
-    logic                 victim_evict;   // a valid victim leaves
-    logic                 victim_unused;  // and reports evicted unused
-    logic [LineW-1:0]     victim_line;
-    logic [SourceW-1:0]   victim_source;
-    logic                 late_merge;
-    logic                 first_use;
-    logic [SourceW-1:0]   use_source;
-    logic                 observe;
-    access_e              obs_kind;
-  } decision_t;
-
-  typedef struct packed {
-    logic               write;
-    logic [SetW-1:0]    set;
-    logic [WayW-1:0]    way;
-    logic [DataW-1:0]   data;
+    logic             write;
+    logic [SetW-1:0]  set;
+    logic [WayW-1:0]  way;
+    logic [DataW-1:0] data;
   } bubble_t;
 
   typedef struct packed {
-    logic               write;
-    logic [SetW-1:0]    set;
-    logic [StateW-1:0]  row;
+    logic              write;
+    logic [SetW-1:0]   set;
+    logic [StateW-1:0] row;
   } state_write_t;
-
-  // Tree pseudo-LRU: each parent on the path points away from the touched way. Parent p of leaf
-  // Ways + w at level l is {1, w} >> (l + 1), and bit l of w says which child the path took.
-  function automatic logic [StateW-1:0] touch(input logic [StateW-1:0] row,
-                                              input logic [WayW-1:0] way);
-    logic [StateW-1:0] result;
-    logic [WayW:0] leaf;
-    logic [WayW:0] parent;
-    result = row;
-    leaf = {1'b1, way};
-    for (int level = 0; level < WayW; level++) begin
-      parent = leaf >> (level + 1);
-      result[3*Ways+int'(parent)-1] = !way[level];
-    end
-    return result;
-  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic is_install(input op_t op);
@@ -246,7 +202,7 @@ module apf_l2_bank
   bubble_t bubble_a, bubble_r_q, bubble_c_q, bubble_d_q;
   logic bubble_a_valid, bubble_r_valid_q, bubble_c_valid_q, bubble_d_valid_q;
   compare_t compare_c, compare_d_q;
-  decision_t decision_d, decision_e_q, decision_f_q;
+  l2_decision_t decision_d, decision_e_q, decision_f_q;
   state_write_t state_write_d, state_write_e_q, state_write_f_q, retired_1_q, retired_2_q;
   logic [Ways-1:0][TagWayW-1:0] tag_row_c_q;
   logic [StateW-1:0] state_row_c_q;
@@ -261,7 +217,7 @@ module apf_l2_bank
   logic [DataW-1:0] fill_data;
   logic [Cfg.FillEntries-1:0][MshrW-1:0] fill_entry_mshr;
   logic [Cfg.FillEntries-1:0] fill_set_busy;
-  logic fill_empty;
+  logic fill_empty, fill_ready;
 
   logic retry_room, retry_valid, retry_match, retry_install, retry_empty;
   logic [RetryW-1:0] retry_index, retry_install_index;
@@ -351,9 +307,9 @@ module apf_l2_bank
   logic reserve_ok;
   op_t candidate;
 
-  assign empty_slot = sweep_busy || is_install(op_d_q);
+  assign empty_slot   = sweep_busy || is_install(op_d_q);
   assign install_busy = {is_install(op_c_q), is_install(op_r_q)};
-  assign install_set = {op_c_q.set, op_r_q.set};
+  assign install_set  = {op_c_q.set, op_r_q.set};
 
   for (genvar i = 0; i < Cfg.FillEntries; i++) begin : g_fill_set
     logic [SetW-1:0] set;
@@ -364,8 +320,7 @@ module apf_l2_bank
 
   assign port_valid = req_valid_i;
   assign port_pick = port_valid[round_q] ? round_q : ~round_q;
-  assign prefetch_ok = pfq_valid && !flush_i &&
-                       event_open_i >= EventCountW'(Cfg.EventMargin);
+  assign prefetch_ok = pfq_valid && !flush_i && event_open_i >= EventCountW'(Cfg.EventMargin);
   assign walk_ok = walk_i && !walk_end_q && wb_room;
 
   always_comb begin
@@ -395,9 +350,9 @@ module apf_l2_bank
   // Op of the chosen source
   always_comb begin
     ReqT port_req;
-    port_req = req_i[port_pick];
-    candidate = '0;
-    rsp_need = '0;
+    port_req   = req_i[port_pick];
+    candidate  = '0;
+    rsp_need   = '0;
     event_need = '0;
     if (pick_fill) begin
       candidate.op = OpFill;
@@ -441,8 +396,9 @@ module apf_l2_bank
     candidate.event_need = event_need;
   end
 
-  assign reserve_ok = fits(rsp_open, event_open_i, rsp_need, event_need) &&
-                      (!pick_port || retry_room);
+  assign reserve_ok = fits(
+      rsp_open, event_open_i, rsp_need, event_need
+  ) && (!pick_port || retry_room);
   assign issue = (pick_fill || pick_retry || pick_drop || pick_port || pick_prefetch ||
                   pick_walk) && reserve_ok;
 
@@ -466,9 +422,9 @@ module apf_l2_bank
   // Empty slot of the install in D
   assign bubble_a_valid = is_install(op_d_q);
   assign bubble_a.write = bubble_a_valid && decision_d.outcome == OutInstall;
-  assign bubble_a.set = op_d_q.set;
-  assign bubble_a.way = compare_d_q.victim_way;
-  assign bubble_a.data = op_d_q.req.data;
+  assign bubble_a.set   = op_d_q.set;
+  assign bubble_a.way   = compare_d_q.victim_way;
+  assign bubble_a.data  = op_d_q.req.data;
 
   // ARRAYS
   // Tag and state rows are read at the edge that ends A, the install's tag row is written in
@@ -498,8 +454,8 @@ module apf_l2_bank
   );
 
   assign state_rf_write = sweep_busy || state_write_f_q.write;
-  assign state_rf_set = sweep_busy ? sweep_q[SetW-1:0] : state_write_f_q.set;
-  assign state_rf_row = sweep_busy ? '0 : state_write_f_q.row;
+  assign state_rf_set   = sweep_busy ? sweep_q[SetW-1:0] : state_write_f_q.set;
+  assign state_rf_row   = sweep_busy ? '0 : state_write_f_q.row;
 
   apf_l2_state_rf #(
       .Cfg(Cfg)
@@ -543,7 +499,7 @@ module apf_l2_bank
 
   // SRAM rows are registered before the compare
   always_ff @(posedge clk_i) begin
-    tag_row_c_q <= tag_row;
+    tag_row_c_q   <= tag_row;
     state_row_c_q <= state_row;
   end
 
@@ -566,35 +522,51 @@ module apf_l2_bank
       .Cfg (Cfg),
       .Bank(Bank)
   ) u_compare (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (op_c_q.valid && op_c_q.op != OpDrop),
-      .line_i          (op_c_q.line),
-      .set_i           (op_c_q.set),
-      .walk_i          (op_c_q.op == OpWalk),
-      .walk_way_i      (op_c_q.walk_way),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(op_c_q.valid && op_c_q.op != OpDrop),
+      .line_i(op_c_q.line),
+      .set_i(op_c_q.set),
+      .walk_i(op_c_q.op == OpWalk),
+      .walk_way_i(op_c_q.walk_way),
       .install_source_i((op_c_q.op == OpFill) ? mshr_source : SourceW'(0)),
-      .tag_row_i       (tag_row_c_q),
-      .state_row_i     (state_row_c_q),
-      .state_write_i   ({retired_2_q.write, retired_1_q.write, state_write_f_q.write,
-                         state_write_e_q.write, state_write_d.write}),
-      .state_set_i     ({retired_2_q.set, retired_1_q.set, state_write_f_q.set,
-                         state_write_e_q.set, state_write_d.set}),
-      .state_row_fwd_i ({retired_2_q.row, retired_1_q.row, state_write_f_q.row,
-                         state_write_e_q.row, state_write_d.row}),
-      .tag_write_i     ({op_e_q.valid && is_install(op_e_q) &&
-                         decision_e_q.outcome == OutInstall,
-                         is_install(op_d_q) && decision_d.outcome == OutInstall}),
-      .tag_set_i       ({op_e_q.set, op_d_q.set}),
-      .tag_row_fwd_i   ({install_row_e_q, compare_d_q.install_row}),
-      .state_row_o     (compare_c.row),
-      .hit_o           (compare_c.hit),
-      .hit_way_o       (compare_c.hit_way),
-      .hit_source_o    (compare_c.hit_source),
-      .victim_way_o    (compare_c.victim_way),
-      .victim_line_o   (compare_c.victim_line),
-      .victim_source_o (compare_c.victim_source),
-      .install_row_o   (compare_c.install_row)
+      .tag_row_i(tag_row_c_q),
+      .state_row_i(state_row_c_q),
+      .state_write_i({
+        retired_2_q.write,
+        retired_1_q.write,
+        state_write_f_q.write,
+        state_write_e_q.write,
+        state_write_d.write
+      }),
+      .state_set_i({
+        retired_2_q.set,
+        retired_1_q.set,
+        state_write_f_q.set,
+        state_write_e_q.set,
+        state_write_d.set
+      }),
+      .state_row_fwd_i({
+        retired_2_q.row,
+        retired_1_q.row,
+        state_write_f_q.row,
+        state_write_e_q.row,
+        state_write_d.row
+      }),
+      .tag_write_i({
+        op_e_q.valid && is_install(op_e_q) && decision_e_q.outcome == OutInstall,
+        is_install(op_d_q) && decision_d.outcome == OutInstall
+      }),
+      .tag_set_i({op_e_q.set, op_d_q.set}),
+      .tag_row_fwd_i({install_row_e_q, compare_d_q.install_row}),
+      .state_row_o(compare_c.row),
+      .hit_o(compare_c.hit),
+      .hit_way_o(compare_c.hit_way),
+      .hit_source_o(compare_c.hit_source),
+      .victim_way_o(compare_c.victim_way),
+      .victim_line_o(compare_c.victim_line),
+      .victim_source_o(compare_c.victim_source),
+      .install_row_o(compare_c.install_row)
   );
 
   assign compare_c.mshr_match = mshr_match;
@@ -624,7 +596,7 @@ module apf_l2_bank
   end
 
   always_ff @(posedge clk_i) begin
-    bubble_d_q <= bubble_c_q;
+    bubble_d_q  <= bubble_c_q;
     compare_d_q <= compare_c;
   end
 
@@ -633,167 +605,29 @@ module apf_l2_bank
   logic hint_free;
   logic hint_valid_q;
   logic [LineW-1:0] hint_line_q;
-  logic [Ways-1:0] d_valid, d_dirty, d_marked;
-  logic victim_valid, victim_dirty, victim_marked;
-  logic hit_marked;
-
-  assign d_valid = compare_d_q.row[Ways-1:0];
-  assign d_dirty = compare_d_q.row[2*Ways-1:Ways];
-  assign d_marked = compare_d_q.row[3*Ways-1:2*Ways];
-  assign victim_valid = d_valid[compare_d_q.victim_way];
-  assign victim_dirty = victim_valid && d_dirty[compare_d_q.victim_way];
-  assign victim_marked = victim_valid && d_marked[compare_d_q.victim_way];
-  assign hit_marked = d_marked[compare_d_q.hit_way];
-  assign d_stale = op_d_q.stale || !pf_rst_ni;
-
   logic state_write;
   logic [StateW-1:0] new_row;
+  logic victim_dirty;
 
-  always_comb begin
-    decision_t dec;
-    logic [StateW-1:0] row;
-    logic [WayW-1:0] hit_way, victim_way;
-    row = compare_d_q.row;
-    state_write = 1'b0;
-    new_row = row;
-    hit_way = compare_d_q.hit_way;
-    victim_way = compare_d_q.victim_way;
-    dec = '0;
-    dec.outcome = OutNone;
-    dec.blocker = BlockNone;
-    dec.victim_line = compare_d_q.victim_line;
-    dec.victim_source = compare_d_q.victim_source;
-    dec.use_source = compare_d_q.hit_source;
-    dec.obs_kind = AccMiss;
+  apf_l2_bank_decide #(
+      .Cfg     (Cfg),
+      .OpT     (op_t),
+      .CompareT(compare_t)
+  ) u_decide (
+      .op_i                (op_d_q),
+      .compare_i           (compare_d_q),
+      .stale_i             (d_stale),
+      .mshr_free_valid_i   (mshr_free_valid),
+      .mshr_prefetch_room_i(mshr_prefetch_room),
+      .wb_free_valid_i     (wb_free_valid),
+      .hint_free_i         (hint_free),
+      .decision_o          (decision_d),
+      .state_write_o       (state_write),
+      .row_o               (new_row),
+      .victim_dirty_o      (victim_dirty)
+  );
 
-    case (op_d_q.op)
-      OpRead: begin
-        if (compare_d_q.wb_match) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockWbEntry;
-        end else if (compare_d_q.install_match) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockInstall;
-        end else if (compare_d_q.mshr_match) begin
-          if (compare_d_q.mshr_filling || compare_d_q.mshr_full) begin
-            dec.outcome = OutRetry;
-            dec.blocker = BlockMshr;
-          end else begin
-            dec.outcome = OutMerge;
-            dec.late_merge = compare_d_q.mshr_prefetch;
-            dec.use_source = compare_d_q.mshr_source;
-          end
-          dec.obs_kind = compare_d_q.mshr_prefetch ? AccPfHit : AccMiss;
-        end else if (compare_d_q.hit) begin
-          dec.outcome = OutHit;
-          dec.first_use = hit_marked;
-          dec.obs_kind = hit_marked ? AccPfHit : AccHit;
-          state_write = 1'b1;
-          new_row = touch(row, hit_way);
-          new_row[2*Ways+int'(hit_way)] = 1'b0;
-        end else if (mshr_free_valid) begin
-          dec.outcome = OutMiss;
-        end else begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockNoMshr;
-        end
-        dec.observe = !op_d_q.retried;
-      end
-
-      OpWriteBack, OpInstall: begin
-        if (compare_d_q.wb_match) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockWbEntry;
-        end else if (compare_d_q.install_match) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockInstall;
-        end else if (compare_d_q.mshr_match) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockMshr;
-        end else if (compare_d_q.hit) begin
-          // The prefetch mark and source stay, because a write-back is no demand use
-          dec.outcome = OutHit;
-          state_write = 1'b1;
-          new_row = touch(row, hit_way);
-          new_row[Ways+int'(hit_way)] = 1'b1;
-        end else if (op_d_q.op == OpWriteBack) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockNone;
-        end else if (victim_dirty && !wb_free_valid) begin
-          dec.outcome = OutRetry;
-          dec.blocker = BlockNoWb;
-        end else begin
-          dec.outcome = OutInstall;
-          state_write = 1'b1;
-          new_row = touch(row, victim_way);
-          new_row[int'(victim_way)] = 1'b1;
-          new_row[Ways+int'(victim_way)] = 1'b1;
-          new_row[2*Ways+int'(victim_way)] = 1'b0;
-          dec.victim_evict = victim_valid;
-          dec.victim_unused = victim_marked;
-        end
-      end
-
-      OpPrefetch: begin
-        if (d_stale || compare_d_q.hit || compare_d_q.mshr_match || compare_d_q.wb_match) begin
-          dec.outcome = OutDrop;
-        end else if (op_d_q.llc) begin
-          dec.outcome = hint_free ? OutHint : OutDrop;
-        end else if (compare_d_q.retry_match || !mshr_prefetch_room || !mshr_free_valid) begin
-          dec.outcome = OutDrop;
-        end else begin
-          dec.outcome = OutMiss;
-        end
-      end
-
-      OpFill: begin
-        if (op_d_q.error) begin
-          dec.outcome = OutError;
-        end else if (victim_dirty && !wb_free_valid) begin
-          dec.outcome = OutWait;
-        end else begin
-          dec.outcome = OutInstall;
-          state_write = 1'b1;
-          new_row = touch(row, victim_way);
-          new_row[int'(victim_way)] = 1'b1;
-          new_row[Ways+int'(victim_way)] = 1'b0;
-          new_row[2*Ways+int'(victim_way)] = compare_d_q.mshr_prefetch;
-          dec.victim_evict = victim_valid;
-          dec.victim_unused = victim_marked;
-        end
-      end
-
-      OpDrop: begin
-        dec.outcome = OutDrop;
-      end
-
-      OpWalk: begin
-        if (victim_dirty && !wb_free_valid) begin
-          dec.outcome = OutWait;
-        end else if (victim_valid) begin
-          dec.outcome = OutInstall;
-          state_write = 1'b1;
-          new_row[int'(victim_way)] = 1'b0;
-          new_row[Ways+int'(victim_way)] = 1'b0;
-          new_row[2*Ways+int'(victim_way)] = 1'b0;
-          dec.victim_evict = 1'b1;
-          dec.victim_unused = victim_marked;
-        end
-      end
-
-      default: begin
-      end
-    endcase
-
-    if (!op_d_q.valid) begin
-      state_write = 1'b0;
-      dec = '0;
-      dec.outcome = OutNone;
-      dec.blocker = BlockNone;
-      dec.obs_kind = AccMiss;
-    end
-    decision_d = dec;
-  end
+  assign d_stale = op_d_q.stale || !pf_rst_ni;
 
   logic d_write_back;  // dirty victim to a write-back entry
   assign d_write_back = op_d_q.valid && decision_d.outcome == OutInstall && victim_dirty;
@@ -804,19 +638,19 @@ module apf_l2_bank
 
   // Data RAM at the edge that ends D
   always_comb begin
-    data_req = 1'b0;
+    data_req   = 1'b0;
     data_write = 1'b0;
-    data_set = op_d_q.set;
-    data_way = compare_d_q.hit_way;
-    data_line = op_d_q.req.data;
+    data_set   = op_d_q.set;
+    data_way   = compare_d_q.hit_way;
+    data_line  = op_d_q.req.data;
     if (bubble_d_valid_q) begin
-      data_req = bubble_d_q.write;
+      data_req   = bubble_d_q.write;
       data_write = bubble_d_q.write;
-      data_set = bubble_d_q.set;
-      data_way = bubble_d_q.way;
-      data_line = bubble_d_q.data;
+      data_set   = bubble_d_q.set;
+      data_way   = bubble_d_q.way;
+      data_line  = bubble_d_q.data;
     end else if (op_d_q.valid && decision_d.outcome == OutHit) begin
-      data_req = 1'b1;
+      data_req   = 1'b1;
       data_write = op_d_q.op != OpRead;
     end else if (d_write_back) begin
       data_req = 1'b1;
@@ -845,7 +679,7 @@ module apf_l2_bank
 
   l2_target_t update_target;
   assign update_target.port = op_d_q.port;
-  assign update_target.id = op_d_q.req.id;
+  assign update_target.id   = op_d_q.req.id;
 
   always_comb begin
     mshr_update = MshrNone;
@@ -942,154 +776,48 @@ module apf_l2_bank
   assign f_fill = f_valid && op_f_q.op == OpFill && (f_outcome == OutInstall ||
                                                      f_outcome == OutError);
 
-  // Responses
-  typedef struct packed {
-    logic [PortW-1:0] port;
-    RspT              rsp;
-  } queued_rsp_t;
+  logic fill_done_discard;
 
-  logic [Targets-1:0] rsp_push;
-  queued_rsp_t [Targets-1:0] rsp_data;
-  logic [Targets-1:0] rsp_accepted;
-  queued_rsp_t rsp_head;
-
-  always_comb begin
-    rsp_push = '0;
-    rsp_data = '0;
-    if (f_fill) begin
-      for (int k = 0; k < Targets; k++) begin
-        rsp_push[k] = finish_target_valid[k];
-        rsp_data[k].port = finish_targets[k].port;
-        rsp_data[k].rsp.op = RspReadData;
-        rsp_data[k].rsp.id = finish_targets[k].id;
-        rsp_data[k].rsp.data = op_f_q.req.data;
-        rsp_data[k].rsp.error = f_outcome == OutError;
-      end
-    end else if (f_valid && (f_outcome == OutHit || f_outcome == OutInstall) &&
-                 op_f_q.op != OpWalk) begin
-      rsp_push[0] = 1'b1;
-      rsp_data[0].port = op_f_q.port;
-      rsp_data[0].rsp.id = op_f_q.req.id;
-      if (op_f_q.op == OpRead) begin
-        rsp_data[0].rsp.op = RspReadData;
-        rsp_data[0].rsp.data = ram_data_f_q;
-      end else begin
-        rsp_data[0].rsp.op = RspWriteAck;
-      end
-    end
-  end
-
-  apf_fifo #(
-      .T      (queued_rsp_t),
-      .Depth  (RspEntries),
-      .NumPush(Targets),
-      .NumPop (1)
-  ) u_rsp_queue (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .push_i    (rsp_push),
-      .data_i    (rsp_data),
-      .accepted_o(rsp_accepted),
-      .valid_o   (rsp_valid_o),
-      .data_o    (rsp_head),
-      .pop_i     (rsp_ready_i && rsp_valid_o),
-      .count_o   (rsp_count)
+  apf_l2_bank_finish #(
+      .Cfg   (Cfg),
+      .OpT   (op_t),
+      .RspT  (RspT),
+      .ObsT  (ObsT),
+      .EventT(EventT)
+  ) u_finish (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .op_i                 (op_f_q),
+      .decision_i           (decision_f_q),
+      .fill_i               (f_fill),
+      .stale_i              (f_stale),
+      .ram_data_i           (ram_data_f_q),
+      .finish_targets_i     (finish_targets),
+      .finish_target_valid_i(finish_target_valid),
+      .finish_debt_i        (finish_debt),
+      .finish_discarded_i   (finish_discarded),
+      .finish_source_i      (finish_source),
+      .rsp_valid_o          (rsp_valid_o),
+      .rsp_port_o           (rsp_port_o),
+      .rsp_o                (rsp_o),
+      .rsp_ready_i          (rsp_ready_i),
+      .rsp_count_o          (rsp_count),
+      .event_valid_o        (event_valid_o),
+      .event_o              (event_o),
+      .fill_done_discard_o  (fill_done_discard),
+      .obs_valid_o          (obs_valid_o),
+      .obs_o                (obs_o)
   );
-
-  assign rsp_port_o = rsp_head.port;
-  assign rsp_o = rsp_head.rsp;
-
-  // Events
-  // A fill's fill done comes from its MSHR, the prefetch's from the op, and both go ahead of
-  // an evicted unused.
-  logic fill_done_send, fill_done_discard;
-  logic [LineW-1:0] fill_done_line;
-  logic [SourceW-1:0] fill_done_source;
-  logic fill_done_victim;
-  logic other_event;
-  EventT first_event, victim_event;
-
-  always_comb begin
-    fill_done_send = 1'b0;
-    fill_done_discard = 1'b0;
-    fill_done_line = op_f_q.line;
-    fill_done_source = op_f_q.source;
-    fill_done_victim = 1'b0;
-    if (f_fill) begin
-      fill_done_send = finish_debt;
-      fill_done_discard = finish_discarded;
-      fill_done_source = finish_source;
-      fill_done_victim = f_outcome == OutInstall && decision_f_q.victim_evict;
-    end else if (f_valid && (f_outcome == OutDrop || f_outcome == OutHint)) begin
-      fill_done_send = !f_stale;
-      fill_done_discard = f_stale;
-    end
-  end
-
-  always_comb begin
-    first_event = '0;
-    first_event.valid = 1'b1;
-    if (fill_done_send) begin
-      first_event.kind = FbFillDone;
-      first_event.line = fill_done_line;
-      first_event.source = engine_e'(fill_done_source);
-      first_event.victim_valid = fill_done_victim;
-      first_event.victim_line = fill_done_victim ? decision_f_q.victim_line : '0;
-    end else if (decision_f_q.late_merge) begin
-      first_event.kind = FbLateMerge;
-      first_event.line = op_f_q.line;
-      first_event.source = engine_e'(decision_f_q.use_source);
-    end else begin
-      first_event.kind = FbFirstUse;
-      first_event.line = op_f_q.line;
-      first_event.source = engine_e'(decision_f_q.use_source);
-    end
-    victim_event = '0;
-    victim_event.valid = 1'b1;
-    victim_event.kind = FbEvictUnused;
-    victim_event.line = decision_f_q.victim_line;
-    victim_event.source = engine_e'(decision_f_q.victim_source);
-  end
-
-  logic victim_unused_f;
-  assign other_event = f_valid && (fill_done_send || decision_f_q.late_merge ||
-                                   decision_f_q.first_use);
-  assign victim_unused_f = f_valid && f_outcome == OutInstall && decision_f_q.victim_unused;
-
-  always_comb begin
-    event_valid_o = '0;
-    event_o = '0;
-    if (other_event) begin
-      event_valid_o[0] = 1'b1;
-      event_o[0] = first_event;
-      event_valid_o[1] = victim_unused_f;
-      event_o[1] = victim_event;
-    end else if (victim_unused_f) begin
-      event_valid_o[0] = 1'b1;
-      event_o[0] = victim_event;
-    end
-  end
-
-  // Observation of a read's first lookup
-  always_comb begin
-    obs_o = '0;
-    obs_valid_o = f_valid && decision_f_q.observe;
-    obs_o.valid = obs_valid_o;
-    obs_o.pc = op_f_q.req.pc;
-    obs_o.addr = op_f_q.req.addr;
-    obs_o.kind = decision_f_q.obs_kind;
-    obs_o.large_page = op_f_q.req.large_page;
-  end
 
   // RESERVATION COUNTS
   logic [NeedW-1:0] rsp_release;
   logic [1:0] event_release;
-  assign rsp_release = f_valid ? op_f_q.rsp_need : '0;
+  assign rsp_release   = f_valid ? op_f_q.rsp_need : '0;
   assign event_release = f_valid ? op_f_q.event_need : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_reserved_q <= '0;
+      rsp_reserved_q   <= '0;
       event_reserved_q <= '0;
     end else begin
       rsp_reserved_q <= rsp_reserved_q + (issue ? RspCountW'(rsp_need) : '0) -
@@ -1102,16 +830,27 @@ module apf_l2_bank
   assign event_reserved_o = event_reserved_q;
 
   // HINT REGISTER
-  logic hint_taken;
-  assign hint_taken = hint_valid_q && !mshr_read_valid && mem_read_ready_i;
+  // A hint that the channel did not take stays on it ahead of the MSHRs, so that the request
+  // holds still until it is taken.
+  logic hint_select, hint_hold_q, hint_taken;
+  assign hint_select = hint_valid_q && (hint_hold_q || !mshr_read_valid);
+  assign hint_taken = hint_select && mem_read_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_hold_q <= 1'b0;
+    end else begin
+      hint_hold_q <= hint_select && !mem_read_ready_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hint_valid_q <= 1'b0;
-      hint_line_q <= '0;
+      hint_line_q  <= '0;
     end else if (f_valid && f_outcome == OutHint && !f_stale) begin
       hint_valid_q <= 1'b1;
-      hint_line_q <= op_f_q.line;
+      hint_line_q  <= op_f_q.line;
     end else if (hint_taken) begin
       hint_valid_q <= 1'b0;
     end
@@ -1120,9 +859,9 @@ module apf_l2_bank
   // MEMORY CHANNELS
   always_comb begin
     mem_read_o = '0;
-    if (mshr_read_valid) begin
+    if (!hint_select) begin
       mem_read_o.line = mshr_read_line;
-      mem_read_o.id = l2_mem_id(LineW'(Bank), MemIdW'(mshr_read_index), EntryW);
+      mem_read_o.id   = l2_mem_id(LineW'(Bank), MemIdW'(mshr_read_index), EntryW);
       mem_read_o.kind = mshr_read_kind;
     end else begin
       mem_read_o.line = hint_line_q;
@@ -1173,16 +912,28 @@ module apf_l2_bank
   logic pipe_busy, stale_in_pipe, prefetch_in_pipe;
   assign pipe_busy = op_r_q.valid || op_c_q.valid || op_d_q.valid || op_e_q.valid ||
                      op_f_q.valid || bubble_r_valid_q || bubble_c_valid_q || bubble_d_valid_q;
-  assign stale_in_pipe = (is_prefetch(op_r_q) && op_r_q.stale) ||
-                         (is_prefetch(op_c_q) && op_c_q.stale) ||
-                         (is_prefetch(op_d_q) && op_d_q.stale) ||
-                         (is_prefetch(op_e_q) && op_e_q.stale) ||
-                         (is_prefetch(op_f_q) && op_f_q.stale);
-  assign prefetch_in_pipe = (is_prefetch(op_r_q) && !op_r_q.stale) ||
-                            (is_prefetch(op_c_q) && !op_c_q.stale) ||
-                            (is_prefetch(op_d_q) && !op_d_q.stale) ||
-                            (is_prefetch(op_e_q) && !op_e_q.stale) ||
-                            (is_prefetch(op_f_q) && !op_f_q.stale);
+  assign stale_in_pipe = (is_prefetch(
+      op_r_q
+  ) && op_r_q.stale) || (is_prefetch(
+      op_c_q
+  ) && op_c_q.stale) || (is_prefetch(
+      op_d_q
+  ) && op_d_q.stale) || (is_prefetch(
+      op_e_q
+  ) && op_e_q.stale) || (is_prefetch(
+      op_f_q
+  ) && op_f_q.stale);
+  assign prefetch_in_pipe = (is_prefetch(
+      op_r_q
+  ) && !op_r_q.stale) || (is_prefetch(
+      op_c_q
+  ) && !op_c_q.stale) || (is_prefetch(
+      op_d_q
+  ) && !op_d_q.stale) || (is_prefetch(
+      op_e_q
+  ) && !op_e_q.stale) || (is_prefetch(
+      op_f_q
+  ) && !op_f_q.stale);
 
   assign idle_o = !sweep_busy && !pipe_busy && pfq_empty && retry_empty && fill_empty &&
                   !(|mshr_valid) && !hint_valid_q;
@@ -1223,11 +974,11 @@ module apf_l2_bank
   ) u_fill (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .data_valid_i  (mem_data_valid_i && !sweep_busy),
+      .data_valid_i  (mem_data_valid_i && mem_data_ready_o),
       .data_mshr_i   (MshrW'(mem_data_i.id)),
       .data_i        (mem_data_i.data),
       .data_error_i  (mem_data_i.error),
-      .data_ready_o  (mem_data_ready_o),
+      .data_ready_o  (fill_ready),
       .entry_mshr_o  (fill_entry_mshr),
       .set_busy_i    (fill_set_busy),
       .wb_room_i     (wb_room),
@@ -1242,6 +993,9 @@ module apf_l2_bank
       .finish_wait_i (f_outcome == OutWait),
       .empty_o       (fill_empty)
   );
+
+  // Read data waits for the end of the sweep, which also covers the reset
+  assign mem_data_ready_o = fill_ready && !sweep_busy;
 
   // MSHR FILE
   apf_l2_mshr #(
@@ -1282,7 +1036,7 @@ module apf_l2_bank
       .read_line_o          (mshr_read_line),
       .read_index_o         (mshr_read_index),
       .read_kind_o          (mshr_read_kind),
-      .read_ready_i         (mem_read_ready_i),
+      .read_ready_i         (mem_read_ready_i && !hint_select),
       .any_free_o           (mshr_any_free),
       .debt_o               (mshr_debt),
       .discarded_o          (mshr_discarded)
@@ -1321,39 +1075,39 @@ module apf_l2_bank
       .Cfg (Cfg),
       .ReqT(ReqT)
   ) u_retry (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .reserve_i              (issue && pick_port),
-      .room_o                 (retry_room),
-      .busy_set_valid_i       (install_busy),
-      .busy_set_i             (install_set),
-      .issue_valid_o          (retry_valid),
-      .issue_index_o          (retry_index),
-      .issue_op_o             (retry_op),
-      .issue_port_o           (retry_port),
-      .issue_req_o            (retry_req),
-      .issue_i                (issue && pick_retry),
-      .compare_line_i         (op_c_q.line),
-      .compare_match_o        (retry_match),
-      .compare_install_o      (retry_install),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .reserve_i(issue && pick_port),
+      .room_o(retry_room),
+      .busy_set_valid_i(install_busy),
+      .busy_set_i(install_set),
+      .issue_valid_o(retry_valid),
+      .issue_index_o(retry_index),
+      .issue_op_o(retry_op),
+      .issue_port_o(retry_port),
+      .issue_req_o(retry_req),
+      .issue_i(issue && pick_retry),
+      .compare_line_i(op_c_q.line),
+      .compare_match_o(retry_match),
+      .compare_install_o(retry_install),
       .compare_install_index_o(retry_install_index),
-      .update_valid_i         (retry_update != RetryNone),
-      .update_op_i            (retry_update),
-      .update_index_i         (op_d_q.retry_index),
-      .update_line_i          (op_d_q.line),
-      .update_blocker_i       (decision_d.blocker),
-      .update_blocker_index_i (blocker_index),
+      .update_valid_i(retry_update != RetryNone),
+      .update_op_i(retry_update),
+      .update_index_i(op_d_q.retry_index),
+      .update_line_i(op_d_q.line),
+      .update_blocker_i(decision_d.blocker),
+      .update_blocker_index_i(blocker_index),
       .write_op_i             ((op_f_q.op == OpWriteBack &&
                                 decision_f_q.blocker == BlockNone) ? OpInstall : op_f_q.op),
-      .write_port_i           (op_f_q.port),
-      .write_req_i            (op_f_q.req),
-      .mshr_valid_i           (mshr_valid),
-      .mshr_line_i            (mshr_line),
-      .mshr_any_free_i        (mshr_any_free),
-      .wb_valid_i             (wb_valid),
-      .wb_line_i              (wb_line),
-      .wb_room_i              (wb_room),
-      .empty_o                (retry_empty)
+      .write_port_i(op_f_q.port),
+      .write_req_i(op_f_q.req),
+      .mshr_valid_i(mshr_valid),
+      .mshr_line_i(mshr_line),
+      .mshr_any_free_i(mshr_any_free),
+      .wb_valid_i(wb_valid),
+      .wb_line_i(wb_line),
+      .wb_room_i(wb_room),
+      .empty_o(retry_empty)
   );
 
   // PREFETCH QUEUE
@@ -1387,10 +1141,9 @@ module apf_l2_bank
   a_one_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_pop_o));
 
-  a_rsp_held :
+  a_read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o) &&
-                   $stable(rsp_port_o));
+                   mem_read_valid_o && !mem_read_ready_i |=> mem_read_valid_o && $stable(mem_read_o));
 
   a_no_data_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_busy |-> !issue);
@@ -1400,16 +1153,10 @@ module apf_l2_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    {1'b0, rsp_count} + {1'b0, rsp_reserved_q} <= (RspCountW + 1)'(RspEntries));
 
-  a_rsp_accepted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_accepted == rsp_push);
-
-  a_rsp_within_reservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   f_valid |-> $countones(rsp_push) <= int'(op_f_q.rsp_need));
-
   a_event_within_reservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $countones(event_valid_o) <= (f_valid ? int'(op_f_q.event_need) : 0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      event_valid_o
+  ) <= (f_valid ? int'(op_f_q.event_need) : 0));
 
   a_event_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,11 +20,11 @@ module apf_l2_bank_compare
     /* verilator lint_on SYNCASYNCNET */
 
     // OP IN C
-    input logic             valid_i,
-    input logic [LineW-1:0] line_i,
-    input logic [ SetW-1:0] set_i,
-    input logic             walk_i,      // a walk step takes its own way as the victim
-    input logic [ WayW-1:0] walk_way_i,
+    input logic               valid_i,
+    input logic [  LineW-1:0] line_i,
+    input logic [   SetW-1:0] set_i,
+    input logic               walk_i,           // a walk step takes its own way as the victim
+    input logic [   WayW-1:0] walk_way_i,
     input logic [SourceW-1:0] install_source_i,
 
     // ROWS READ
@@ -33,13 +33,13 @@ module apf_l2_bank_compare
 
     // FORWARDING
     // State rows of the ops in D, E and F and of the two that left F, newest first
-    input logic [NumStateForward-1:0]             state_write_i,
-    input logic [NumStateForward-1:0][  SetW-1:0] state_set_i,
-    input logic [NumStateForward-1:0][StateW-1:0] state_row_fwd_i,
+    input logic [NumStateForward-1:0]                            state_write_i,
+    input logic [NumStateForward-1:0][    SetW-1:0]              state_set_i,
+    input logic [NumStateForward-1:0][  StateW-1:0]              state_row_fwd_i,
     // Tag rows of the installs in D and E, newest first
-    input logic [1:0]                             tag_write_i,
-    input logic [1:0][SetW-1:0]                   tag_set_i,
-    input logic [1:0][Cfg.Ways-1:0][TagWayW-1:0]  tag_row_fwd_i,
+    input logic [                1:0]                            tag_write_i,
+    input logic [                1:0][    SetW-1:0]              tag_set_i,
+    input logic [                1:0][Cfg.Ways-1:0][TagWayW-1:0] tag_row_fwd_i,
 
     // RESULT
     output logic [  StateW-1:0]              state_row_o,
@@ -49,7 +49,7 @@ module apf_l2_bank_compare
     output logic [    WayW-1:0]              victim_way_o,
     output logic [   LineW-1:0]              victim_line_o,
     output logic [ SourceW-1:0]              victim_source_o,
-    output logic [Cfg.Ways-1:0][TagWayW-1:0] install_row_o   // the line merged into the victim
+    output logic [Cfg.Ways-1:0][TagWayW-1:0] install_row_o     // the line merged into the victim
 );
 
   localparam int unsigned Ways = Cfg.Ways;
@@ -71,7 +71,7 @@ module apf_l2_bank_compare
   logic [Ways-1:0] valid;
   logic [Ways-2:0] replace;
 
-  assign valid = state_row[Ways-1:0];
+  assign valid   = state_row[Ways-1:0];
   assign replace = state_row[StateW-1-:Ways-1];
 
   // TAG FORWARDING
@@ -112,10 +112,10 @@ module apf_l2_bank_compare
 
   // VICTIM
   // Lowest invalid way, else the tree walk from the root
-  logic             any_invalid;
-  logic [ WayW-1:0] lowest_invalid;
-  logic [ WayW-1:0] tree_way;
-  logic [ WayW-1:0] victim_way;
+  logic            any_invalid;
+  logic [WayW-1:0] lowest_invalid;
+  logic [WayW-1:0] tree_way;
+  logic [WayW-1:0] victim_way;
 
   always_comb begin
     any_invalid = 1'b0;
@@ -149,8 +149,9 @@ module apf_l2_bank_compare
 
   assign victim_way_o = victim_way;
   assign victim_source_o = tag_row[victim_way][TagW+:SourceW];
-  assign victim_line_o = l2_line(LineW'(tag_row[victim_way][TagW-1:0]), LineW'(set_i),
-                                 LineW'(Bank), BankW, SetW);
+  assign victim_line_o = l2_line(
+      LineW'(tag_row[victim_way][TagW-1:0]), LineW'(set_i), LineW'(Bank), BankW, SetW
+  );
 
   // INSTALL ROW
   always_comb begin

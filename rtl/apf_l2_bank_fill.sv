@@ -22,8 +22,8 @@ module apf_l2_bank_fill
 
     // ENTRIES
     output logic [Entries-1:0][MshrW-1:0] entry_mshr_o,
-    input  logic [Entries-1:0]            set_busy_i,  // an install of the entry's set in R or C
-    input  logic                          wb_room_i,   // a write-back entry and a data slot free
+    input  logic [Entries-1:0]            set_busy_i,    // an install of the entry's set in R or C
+    input  logic                          wb_room_i,     // a write-back entry and a data slot free
 
     // ISSUE
     output logic              issue_valid_o,
@@ -44,23 +44,23 @@ module apf_l2_bank_fill
 
   // STATE
   logic [Entries-1:0]              valid_q;
-  logic [Entries-1:0]              busy_q;   // in the pipeline
-  logic [Entries-1:0]              wait_q;   // for a write-back entry and a data slot
+  logic [Entries-1:0]              busy_q;  // in the pipeline
+  logic [Entries-1:0]              wait_q;  // for a write-back entry and a data slot
   logic [Entries-1:0]              error_q;
-  logic [Entries-1:0][MshrW-1:0]   mshr_q;
-  logic [Entries-1:0][DataW-1:0]   data_q;
+  logic [Entries-1:0][  MshrW-1:0] mshr_q;
+  logic [Entries-1:0][  DataW-1:0] data_q;
   logic [Entries-1:0][Entries-1:0] older_q;  // row i: the entries older than i
 
   // FREE ENTRY
-  logic              any_free;
-  logic [IndexW-1:0] free_index;
+  logic                            any_free;
+  logic [ IndexW-1:0]              free_index;
 
   always_comb begin
-    any_free = 1'b0;
+    any_free   = 1'b0;
     free_index = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
       if (!valid_q[i]) begin
-        any_free = 1'b1;
+        any_free   = 1'b1;
         free_index = IndexW'(i);
       end
     end
@@ -96,10 +96,10 @@ module apf_l2_bank_fill
   end
 
   assign issue_valid_o = |eligible;
-  assign issue_mshr_o = mshr_q[issue_index_o];
-  assign issue_data_o = data_q[issue_index_o];
+  assign issue_mshr_o  = mshr_q[issue_index_o];
+  assign issue_data_o  = data_q[issue_index_o];
   assign issue_error_o = error_q[issue_index_o];
-  assign entry_mshr_o = mshr_q;
+  assign entry_mshr_o  = mshr_q;
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,10 +126,10 @@ module apf_l2_bank_fill
       end
       if (write) begin
         valid_q[free_index] <= 1'b1;
-        busy_q[free_index]  <= 1'b0;
-        wait_q[free_index]  <= 1'b0;
+        busy_q[free_index] <= 1'b0;
+        wait_q[free_index] <= 1'b0;
         error_q[free_index] <= data_error_i;
-        mshr_q[free_index]  <= data_mshr_i;
+        mshr_q[free_index] <= data_mshr_i;
         older_q[free_index] <= valid_q & ~({{(Entries - 1) {1'b0}}, finish_i && !finish_wait_i}
                                            << finish_index_i);
       end

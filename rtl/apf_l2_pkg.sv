@@ -7,6 +7,7 @@ package apf_l2_pkg;
   import apf_pkg::train_lane_t;
   import apf_pkg::issue_req_t;
   import apf_pkg::feedback_t;
+  import apf_pkg::access_e;
 
   // PORT WIDTHS
   localparam int unsigned LineBytes = 64;
@@ -250,6 +251,35 @@ package apf_l2_pkg;
     RetryRewrite = 3'd3,  // op from the queue retries, keeping its entry and age
     RetryFree    = 3'd4   // op from the queue finished
   } retry_update_e;
+
+  // Outcome of a bank op, decided at D
+  typedef enum logic [3:0] {
+    OutNone     = 4'd0,  // walk step of an invalid way
+    OutHit      = 4'd1,
+    OutMerge    = 4'd2,
+    OutMiss     = 4'd3,  // MSHR allocated
+    OutRetry    = 4'd4,
+    OutDrop     = 4'd5,  // prefetch ends with a fill done
+    OutHint     = 4'd6,  // LLC prefetch hint written
+    OutInstall  = 4'd7,  // also the eviction of a walk step
+    OutWait     = 4'd8,  // fill or walk step without a write-back entry
+    OutError    = 4'd9
+  } outcome_e;
+
+  // Decision of D, carried to F
+  typedef struct packed {
+    outcome_e           outcome;
+    blocker_e           blocker;
+    logic               victim_evict;   // a valid victim leaves
+    logic               victim_unused;  // and reports evicted unused
+    logic [LineW-1:0]   victim_line;
+    logic [SourceW-1:0] victim_source;
+    logic               late_merge;
+    logic               first_use;
+    logic [SourceW-1:0] use_source;
+    logic               observe;
+    access_e            obs_kind;
+  } l2_decision_t;
 
   // Counter events of one bank in one cycle
   typedef struct packed {
