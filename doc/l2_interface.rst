@@ -834,11 +834,14 @@ Fill of MSHR ``m`` (read data for line ``X``):
      - Does
    * - With error
      - Install nothing. Every read target gets a response with ``error``
-       set. Fill done without victim if ``m`` owes one. Free ``m``.
+       set. Fill done without victim if ``m`` owes one. Free ``m``. A
+       prefetch whose fill has an error reports no first use or evicted
+       unused later.
    * - Without error, the victim valid and dirty, and no free write-back
        entry or no free data slot
      - Wait in the fill buffer, eligible again once a write-back entry and a
-       data slot are free. ``m`` stays filling.
+       data slot are free. ``m`` stays filling. The fill chooses its victim
+       again when it issues again.
    * - Without error
      - Evict the victim (below). Write the tag, the source, the data and
        the state (valid, clean, marked when ``m`` is a prefetch MSHR, way
