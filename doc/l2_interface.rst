@@ -1446,8 +1446,164 @@ Model-checked rules
 Message model
 ~~~~~~~~~~~~~
 
-The message model of the ports, MSHRs, write-back entries, retry queue, flush
-and memory channels is not yet written.
+The message model (``dv/murphi/apf_l2_msg.m``, run by ``make model``) checks
+the rules of this specification between the agents of one bank. The L1 sends
+reads and write-backs on two ports under the upstream contract, the engine
+sends L2 and LLC-only prefetches and may be reset alone, and the memory serves
+the read request, write request, read data and write ack channels in any order
+and may return read data with an error. The bank has its MSHRs with read
+targets, kind and fill-done debt, write-back entries whose data slot frees when
+the memory takes the write, the fill buffer, the retry queue with recorded
+blockers and oldest-first issue, the hint register, the prefetch queue with its
+age limit and drops, and the flush in its six steps. Each op is one atomic
+step that follows the outcome tables.
+
+Data is kept per line as the latest value or an older one, and every
+write-back carries a value new to its line, which is enough to show a lost or
+stale write. Every read carries the set of values it may return: the line's
+value when it issued and each value that a write-back made current while the
+read was outstanding. A write-back's value becomes current when its hit or
+install writes it into the line.
+
+A message that its receiver does not expect stops the model with an error:
+read data or a write ack for an ID that waits for none, a response for an ID
+with nothing outstanding or of the wrong kind, a read response outside its
+allowed values, a fill done for a line with no prefetch taken, a second use
+event (late merge, first use or evicted unused) for one prefetch, two memory
+reads or writes with one ID, and a memory read of a line while a write of it is
+outstanding. The invariants are:
+
+* every line is in at most one way, MSHR or write-back entry;
+* the latest value of every line is in its way, its write-back entry, the
+  write that the memory holds or the memory, and a clean line equals memory;
+* every outstanding request is held exactly once, by an MSHR target or a retry
+  entry, and every target is a read of its MSHR's line;
+* every prefetch taken is owed exactly once, by the prefetch queue or an MSHR,
+  and a discarded debt is owed to nobody;
+* data slots and prefetch MSHRs stay within their counts;
+* a line's prefetch mark is live exactly while its use is unreported;
+* no memory read and write of one line are outstanding together.
+
+A flush must end with no valid line and the memory holding every line's
+latest value. For deadlock, a liveness property requires that from every
+reachable state a state with nothing outstanding can be reached (no request,
+prefetch, MSHR, write-back entry, retry entry, hint or flush).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Model
+     - Reduced build
+   * - Ports, IDs a port
+     - 2, 2, at most 3 requests outstanding together
+     - 2, 256
+   * - Lines
+     - 3, all in one set of one bank
+     - All
+   * - Ways
+     - 2
+     - 4
+   * - MSHRs, targets, prefetch MSHR limit
+     - 2, 2, 1
+     - 4, 2, 3
+   * - Write-back entries, data slots
+     - 2, 1
+     - 2, 1
+   * - Fill buffer, retry queue, prefetch queue entries
+     - 1, 2, 1
+     - 1, 7, 2
+   * - Engine prefetches in flight
+     - 2, never two of one line
+     - Up to the engine's cap
+
+The model leaves out:
+
+* the pipeline, meaning slots, the install's empty slot, forwarding, the
+  filling and in-pipeline marks inside the window, and the reservations of
+  retry, response and event entries, which the pipeline model checks;
+* the input queues, so a read issues when it is taken, which narrows its
+  allowed values and makes the check stricter;
+* more than one bank, the address mapping, the replacement order (an invalid
+  way is taken first and otherwise any way may be the victim) and the timing of
+  the age limit (a queued prefetch may age out at any time);
+* the contents of events (source, victim), observations, counters, registers,
+  the post-reset sweep and the reset of the L2;
+* the order of the retry queue and the fill buffer as a property, because no
+  check depends on it and a copy of the model that issues the newest eligible
+  entry first also passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+   * - ``make model`` (rumur 2025.02.02, 2 threads)
+     - 776,294
+     - 5,746,120
+     - 76 s
+
+The model found no counterexample to the rules of this specification. Copies
+of it with one rule removed fail on the sequences below, so each one is a
+directed test of the L2 testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sequence
+     - Expected
+   * - ``l2_flush_waiting_install``
+     - A write-back of ``X`` misses and waits as an install, then a flush
+       starts.
+     - The install ends before the walk, the walk writes ``X`` back, and
+       after busy clears no line is valid and memory holds the new ``X``.
+   * - ``l2_flush_waits_for_acks``
+     - A write-back installs ``X`` dirty, then a flush walks it out and its
+       write ack is held back.
+     - Busy stays set until the ack, and memory then holds the new ``X``.
+   * - ``l2_walk_one_data_slot``
+     - Two dirty lines in one set of the reduced build (one data slot), then
+       a flush, with the write request channel held.
+     - The second walk step waits until the memory takes the first write.
+   * - ``l2_writeback_meets_mshr``
+     - Port 1 reads ``X`` and misses, port 0 writes back ``X`` before the
+       read data arrives.
+     - The write-back retries until the fill installs ``X`` and then hits.
+       The read returns the old line, and ``X`` is in one way.
+   * - ``l2_read_meets_wb_entry``
+     - Write-backs of more lines than the set has ways, so that dirty ``X``
+       is evicted, then a read of ``X`` with the write ack held.
+     - No memory read of ``X`` before the ack, and the read returns the
+       written line.
+   * - ``l2_retry_wakes_on_fill``
+     - Port 1 reads ``X`` and misses, port 0 writes back ``X`` and retries on
+       the MSHR, and the read data arrives.
+     - The write-back issues again after the fill and hits.
+   * - ``l2_prefetch_error_fill``
+     - An L2 prefetch of ``X`` misses and the read data has ``error`` set.
+     - One fill done without victim and nothing installed.
+   * - ``l2_late_merge_fill_done``
+     - An L2 prefetch of ``X`` misses, a read of ``X`` merges, then the fill.
+     - Late merge, one fill done at the fill, ``X`` installed unmarked, and a
+       later read hit reports no first use.
+   * - ``l2_engine_reset_debt``
+     - An L2 prefetch of ``X`` misses, the engine is reset, then the fill.
+     - ``X`` is installed marked, its fill done is discarded and counted, and
+       nothing reaches the engine.
+
+Where the specification left a choice, the model takes these:
+
+* The engine never has two prefetches of one line in flight, as its
+  in-flight table ensures, and a fill done is matched to its prefetch by line.
+* A fill with an error ends a prefetch's mark without a use event, so that
+  prefetch reports none of the three.
+* A fill that waited for a write-back entry chooses its victim again when it
+  issues again.
+* An engine reset takes effect in one step, and the prefetch port then waits
+  until no MSHR owes a discarded fill done.
 
 Pipeline model
 ~~~~~~~~~~~~~~
