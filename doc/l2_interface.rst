@@ -1585,11 +1585,11 @@ directed test of the L2 testbench.
    * - ``l2_prefetch_error_fill``
      - An L2 prefetch of ``X`` misses and the read data has ``error`` set.
      - One fill done without victim and nothing installed.
-   * - ``l2_late_merge_fill_done``
+   * - ``l2_late_merge_cap1``
      - An L2 prefetch of ``X`` misses, a read of ``X`` merges, then the fill.
      - Late merge, one fill done at the fill, ``X`` installed unmarked, and a
        later read hit reports no first use.
-   * - ``l2_engine_reset_debt``
+   * - ``l2_engine_reset_drain``
      - An L2 prefetch of ``X`` misses, the engine is reset, then the fill.
      - ``X`` is installed marked, its fill done is discarded and counted, and
        nothing reaches the engine.
