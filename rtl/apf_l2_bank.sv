@@ -998,13 +998,20 @@ module apf_l2_bank
   assign mem_data_ready_o = fill_ready && !sweep_busy;
 
   // MSHR FILE
+  // A prefetch that was decided in D before an engine reset allocates in its F. The discard is
+  // held while such an op is in E or F, because a one-cycle reset would otherwise miss its debt.
+  // No other prefetch is in the pipeline then, because the port waits for the drain.
+  logic mshr_discard;
+  assign mshr_discard = !pf_rst_ni || (is_prefetch(op_e_q) && op_e_q.stale) ||
+                        (is_prefetch(op_f_q) && op_f_q.stale);
+
   apf_l2_mshr #(
       .Cfg(Cfg)
   ) u_mshr (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .prefetch_limit_i     (prefetch_limit_i),
-      .discard_i            (!pf_rst_ni),
+      .discard_i            (mshr_discard),
       .compare_line_i       (op_c_q.line),
       .compare_match_o      (mshr_match),
       .compare_index_o      (mshr_index),
@@ -1190,6 +1197,12 @@ module apf_l2_bank
                    op_d_q.valid && op_d_q.op == OpFill |->
                    compare_d_q.mshr_match && compare_d_q.mshr_index == op_d_q.mshr &&
                    compare_d_q.mshr_filling);
+
+  a_hit_not_missing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_d_q.valid && op_d_q.op != OpWalk && op_d_q.op != OpDrop &&
+                   compare_d_q.hit |-> !compare_d_q.wb_match &&
+                   (!compare_d_q.mshr_match || compare_d_q.mshr_filling));
 
   a_fill_no_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
