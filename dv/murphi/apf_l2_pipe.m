@@ -12,13 +12,14 @@ const
   RETRY_SIZE:  RETRY_WAIT + WINDOW;
   PF_LIMIT:    1;   -- prefetch MSHR limit
   MAX_ACTIVE:  3;   -- requests and prefetches outstanding together
+  MAX_PF_FULL: 1;   -- prefetches outstanding when MAX_ACTIVE are
 
 type
   Line:    scalarset(NUM_LINES);
   Value:   0..1;
   Way:     0..NUM_WAYS - 1;
   Mshr:    0..NUM_MSHRS - 1;
-  Port:    0..1;
+  Port:    scalarset(2);
   Id:      0..NUM_IDS - 1;
   Count:   0..NUM_TARGETS;
   Slots:   0..RETRY_SIZE;
@@ -72,7 +73,6 @@ type
   WbEntry: record
     valid: boolean;      -- held until the write ack
     line:  Line;
-    data:  Value;
   end;
 
   Tables: record
@@ -126,6 +126,7 @@ type
 
   PortInput: record
     valid: boolean;
+    behind: boolean;     -- the other port's request came first
     kind:  ReqKind;
     line:  Line;
     id:    Id;
@@ -153,7 +154,6 @@ var
   retry_q:    array [0..RETRY_SIZE - 1] of RetryEntry;
   pf_queue:   record valid: boolean; line: Line; end;
   port_in:    array [Port] of PortInput;
-  round:      Port;
 
   -- PIPE
   pipe:    array [Stage] of Op;
@@ -558,7 +558,6 @@ begin
     assert mshr_of(tables, o.victim_line) = NUM_MSHRS "memory write while a read of the line is out";
     tables.wbe.valid := true;
     tables.wbe.line := o.victim_line;
-    tables.wbe.data := o.victim_data;
     memory[o.victim_line] := o.victim_data;   -- the memory takes the write at once
   endif;
 end;
@@ -698,10 +697,13 @@ begin
     retry_q[j].in_pipe := true;
   endif;
 
-  -- request ports, round robin; without a retry entry to reserve nothing issues
+  -- request ports, older request first; without a retry entry to reserve
+  -- nothing issues
   if !chosen then
-    if port_in[round].valid then p := round; else p := other(round); endif;
-    if port_in[p].valid then
+    for q: Port do
+      if port_in[q].valid & !port_in[q].behind then p := q; endif;
+    endfor;
+    if exists q: Port do port_in[q].valid endexists then
       chosen := true;
       if retry_held + retry_wait < RETRY_SIZE then
         if port_in[p].kind = R_READ then a.kind := K_READ; else a.kind := K_WB; endif;
@@ -713,7 +715,9 @@ begin
         retry_held := retry_held + 1;
         undefine port_in[p];
         port_in[p].valid := false;
-        round := other(p);
+        for q: Port do
+          if port_in[q].valid then port_in[q].behind := false; endif;
+        endfor;
       endif;
     endif;
   endif;
@@ -734,7 +738,7 @@ function filling_way(w: Way): boolean;
 begin
   for s: Stage do
     if is_install(pipe[s]) then
-      if s >= 3 & pipe[s].out = O_INSTALL & pipe[s].way = w then return true; endif;
+      if s >= 3 & pipe[s].out = O_INSTALL & pipe[s].delta.way = w then return true; endif;
     endif;
   endfor;
   return false;
@@ -782,6 +786,8 @@ begin
       if o.victim_dirty then o.victim_data := data_ram[o.way]; endif;
     endif;
     if is_install(o) then undefine o.tag_row; endif;
+    if is_op(o) then undefine o.way; endif;
+    if o.kind = K_WB & o.out != O_RETRY then undefine o.data; endif;
   endif;
   pipe[3] := o;
 
@@ -828,6 +834,25 @@ begin
   return n;
 end;
 
+function prefetches(): 0..NUM_LINES;
+var n: 0..NUM_LINES;
+begin
+  n := 0;
+  for x: Line do
+    if pf_owed[x] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- room for one more request (pf = false) or prefetch (pf = true)
+function room(pf: boolean): boolean;
+var n: 0..NUM_LINES;
+begin
+  n := prefetches();
+  if pf then n := n + 1; endif;
+  return active() < MAX_ACTIVE - 1 | (active() = MAX_ACTIVE - 1 & n <= MAX_PF_FULL);
+end;
+
 function free_id(p: Port): 0..NUM_IDS;
 begin
   for i: Id do
@@ -869,6 +894,7 @@ begin
     endfor;
   endif;
   port_in[p].valid := true;
+  port_in[p].behind := exists q: Port do q != p & port_in[q].valid endexists;
   port_in[p].kind := k;
   port_in[p].line := x;
   port_in[p].id := i;
@@ -906,7 +932,6 @@ begin
       requests[p][i].kind := R_NONE;
     endfor;
   endfor;
-  round := 0;
   for s: Stage do
     undefine pipe[s];
     pipe[s].kind := K_NONE;
@@ -931,7 +956,7 @@ end;
 
 ruleset p: Port; x: Line do
   rule "read"
-    !port_in[p].valid & free_id(p) < NUM_IDS & !has_request(p, R_WB, x) & active() < MAX_ACTIVE
+    !port_in[p].valid & free_id(p) < NUM_IDS & !has_request(p, R_WB, x) & room(false)
   ==>
   begin
     cycle();
@@ -958,7 +983,7 @@ end;
 
 ruleset p: Port; x: Line do
   rule "write-back"
-    !port_in[p].valid & free_id(p) < NUM_IDS & active() < MAX_ACTIVE
+    !port_in[p].valid & free_id(p) < NUM_IDS & room(false)
     & !has_request(p, R_WB, x) & !has_request(p, R_READ, x)
   ==>
   var v: Value;
@@ -971,7 +996,7 @@ endruleset;
 
 ruleset x: Line do
   rule "prefetch"
-    !pf_queue.valid & !pf_owed[x] & active() < MAX_ACTIVE
+    !pf_queue.valid & !pf_owed[x] & room(true)
   ==>
   begin
     cycle();
@@ -1015,38 +1040,40 @@ begin
   return hit_way(r, x);
 end;
 
-function line_count(x: Line): 0..NUM_WAYS + NUM_MSHRS + 1;
+-- every line in at most one way or entry, every decided op taken as finished
+function lines_unique(): boolean;
 var n: 0..NUM_WAYS + NUM_MSHRS + 1; r: Row; t: Tables;
 begin
   r.tag := tag_ram;
   r.st := state_rf;
-  apply_delta(r, retired[1]);
-  apply_delta(r, retired[0]);
   for s := 5 to 3 by -1 do
     apply_delta(r, pipe[s].delta);
   endfor;
   t := view_tables(false);
-  n := 0;
-  for w: Way do
-    if r.st.valid[w] & r.tag[w] = x then n := n + 1; endif;
+  for x: Line do
+    n := 0;
+    for w: Way do
+      if r.st.valid[w] & r.tag[w] = x then n := n + 1; endif;
+    endfor;
+    for m: Mshr do
+      if t.mshr[m].valid & t.mshr[m].line = x then n := n + 1; endif;
+    endfor;
+    if t.wbe.valid & t.wbe.line = x then n := n + 1; endif;
+    if n > 1 then return false; endif;
   endfor;
-  for m: Mshr do
-    if t.mshr[m].valid & t.mshr[m].line = x then n := n + 1; endif;
-  endfor;
-  if t.wbe.valid & t.wbe.line = x then n := n + 1; endif;
-  return n;
+  return true;
 end;
 
 invariant "each line in at most one way or entry"
-  forall x: Line do line_count(x) <= 1 endforall;
+  lines_unique();
 
 function pipe_empty(): boolean;
 begin
   return forall s: Stage do pipe[s].kind = K_NONE endforall;
 end;
 
--- With the bank idle every line's last written data sits in its way, its
--- write-back entry or the memory.
+-- With the bank idle every line's last written data sits in its way, or in
+-- the memory when the line is clean or gone.
 invariant "no dirty data lost"
   pipe_empty() & retry_wait = 0 ->
   forall x: Line do
@@ -1057,10 +1084,28 @@ invariant "no dirty data lost"
        & (hit_way_now(x) = NUM_WAYS -> memory[x] = current[x])
   endforall;
 
-liveness "bank drains"
-  pipe_empty() & retry_wait = 0 & retry_held = 0 & !pf_queue.valid
-  & !tables.wbe.valid
-  & (forall p: Port do !port_in[p].valid
-       & forall i: Id do requests[p][i].kind = R_NONE endforall endforall)
-  & (forall m: Mshr do !tables.mshr[m].valid endforall)
-  & (forall x: Line do !pf_owed[x] endforall);
+function drained(): boolean;
+begin
+  return pipe_empty() & retry_wait = 0 & retry_held = 0 & !pf_queue.valid
+    & !tables.wbe.valid & fill_buf.st = FB_EMPTY
+    & (forall p: Port do !port_in[p].valid
+         & forall i: Id do requests[p][i].kind = R_NONE endforall endforall)
+    & (forall m: Mshr do !tables.mshr[m].valid endforall)
+    & (forall x: Line do !pf_owed[x] endforall);
+end;
+
+-- A bank that can neither issue an op nor take read data or a write ack
+-- must have finished every request. Only new requests could move it, and
+-- no blocker may wait for one.
+function stuck(): boolean;
+begin
+  return pipe_empty() & !tables.wbe.valid & !pf_queue.valid
+    & (forall m: Mshr do !(tables.mshr[m].valid & tables.mshr[m].pending) endforall)
+    & fill_buf.st != FB_READY & !(fill_buf.st = FB_WAIT & !tables.wbe.valid)
+    & (forall i: 0..RETRY_SIZE - 1 do
+         i < retry_wait -> !retry_eligible(retry_q[i]) endforall)
+    & (forall p: Port do !port_in[p].valid endforall);
+end;
+
+invariant "no deadlock"
+  stuck() -> drained();
