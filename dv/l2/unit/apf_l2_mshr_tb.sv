@@ -201,15 +201,15 @@ module apf_l2_mshr_tb;
   } op_t;
 
   typedef enum int {
-    OutNone,
-    OutAlloc,
-    OutMerge,
-    OutLateMerge,
-    OutRetry,
-    OutDrop,
-    OutFill,
-    OutWait
-  } outcome_e;
+    ResultNone,
+    ResultAlloc,
+    ResultMerge,
+    ResultLateMerge,
+    ResultRetry,
+    ResultDrop,
+    ResultFill,
+    ResultWait
+  } result_e;
 
   typedef struct {
     int  mshr;
@@ -230,7 +230,7 @@ module apf_l2_mshr_tb;
   retry_t retries[$];
   bit outstanding[TargetSpace];
   logic [LineW-1:0] outstanding_line[TargetSpace];
-  outcome_e tag_outcome[int];  // outcome of each directed op
+  result_e tag_result[int];  // outcome of each directed op
   mem_kind_e presented_kind;
   logic presented;
 
@@ -408,7 +408,7 @@ module apf_l2_mshr_tb;
     entry_t seen[Mshrs];
     int prefetch_count;
     bit any_free_seen;
-    outcome_e outcome;
+    result_e result;
     view(StageD + 1, StageF, seen);
     prefetch_count = 0;
     any_free_seen = 1'b0;
@@ -425,29 +425,29 @@ module apf_l2_mshr_tb;
           "prefetch room %0b with %0d prefetch MSHRs and limit %0d", prefetch_room,
           prefetch_count, prefetch_limit));
 
-    outcome = OutNone;
+    result = ResultNone;
     pipe[StageD].update = MshrNone;
     case (pipe[StageD].kind)
       OpReadKind: begin
         if (pipe[StageD].match && (pipe[StageD].filling || pipe[StageD].full)) begin
-          outcome = OutRetry;
+          result = ResultRetry;
           if (pipe[StageD].full) full_retries++;
           else filling_retries++;
         end else if (pipe[StageD].match) begin
           pipe[StageD].update = MshrMerge;
           pipe[StageD].update_index = pipe[StageD].index;
-          outcome = pipe[StageD].prefetch ? OutLateMerge : OutMerge;
+          result = pipe[StageD].prefetch ? ResultLateMerge : ResultMerge;
           merges++;
           if (pipe[StageD].prefetch) late_merges++;
         end else if (any_free_seen) begin
           pipe[StageD].update = MshrAllocDemand;
           pipe[StageD].update_index = int'(free_index);
-          outcome = OutAlloc;
+          result = ResultAlloc;
         end else begin
-          outcome = OutRetry;
+          result = ResultRetry;
           no_free_retries++;
         end
-        if (outcome == OutRetry) begin
+        if (result == ResultRetry) begin
           retry_t entry;
           entry.line = pipe[StageD].line;
           entry.target = pipe[StageD].target;
@@ -458,30 +458,30 @@ module apf_l2_mshr_tb;
       end
       OpPrefetchKind: begin
         if (pipe[StageD].match || !any_free_seen || prefetch_count >= int'(prefetch_limit)) begin
-          outcome = OutDrop;
+          result = ResultDrop;
           drops++;
           if (!pipe[StageD].match && any_free_seen) limit_drops++;
         end else begin
           pipe[StageD].update = MshrAllocPrefetch;
           pipe[StageD].update_index = int'(free_index);
-          outcome = OutAlloc;
+          result = ResultAlloc;
           prefetch_allocs++;
         end
       end
       OpFillKind: begin
         if (!pipe[StageD].error && $urandom_range(99) < wait_rate) begin
-          outcome = OutWait;
+          result = ResultWait;
           waits++;
         end else begin
           pipe[StageD].update = MshrFree;
           pipe[StageD].update_index = pipe[StageD].mshr;
-          outcome = OutFill;
+          result = ResultFill;
         end
       end
       default: begin
       end
     endcase
-    if (pipe[StageD].tag != 0) tag_outcome[pipe[StageD].tag] = outcome;
+    if (pipe[StageD].tag != 0) tag_result[pipe[StageD].tag] = result;
 
     update_valid = pipe[StageD].update != MshrNone;
     update_op = pipe[StageD].update;
@@ -824,7 +824,7 @@ module apf_l2_mshr_tb;
     latency_max = 0;
     wait_rate = 0;
     error_rate = 0;
-    tag_outcome.delete();
+    tag_result.delete();
     script.delete();
     clear_counts();
   endtask
@@ -840,9 +840,9 @@ module apf_l2_mshr_tb;
       add_op(start, 20, OpFillKind, 1, 3);
       run(30);
       drain("same line");
-      check(tag_outcome[1] == OutAlloc && tag_outcome[2] == OutMerge, $sformatf(
-            "reads %0d slots apart: allocation and merge (%0d, %0d)", k, tag_outcome[1],
-            tag_outcome[2]));
+      check(tag_result[1] == ResultAlloc && tag_result[2] == ResultMerge, $sformatf(
+            "reads %0d slots apart: allocation and merge (%0d, %0d)", k, tag_result[1],
+            tag_result[2]));
       check(reads_sent == 1, $sformatf("reads %0d slots apart: one memory read", k));
     end
   endtask
@@ -866,11 +866,11 @@ module apf_l2_mshr_tb;
       drain("fill race");
       random_on = 1'b0;
       if (k <= 0) begin
-        check(tag_outcome[3] == OutMerge, $sformatf(
-              "read compared %0d cycles from the fill's A merges (%0d)", k, tag_outcome[3]));
+        check(tag_result[3] == ResultMerge, $sformatf(
+              "read compared %0d cycles from the fill's A merges (%0d)", k, tag_result[3]));
       end else begin
-        check(tag_outcome[3] == OutRetry, $sformatf(
-              "read compared %0d cycles after the fill's A retries (%0d)", k, tag_outcome[3]));
+        check(tag_result[3] == ResultRetry, $sformatf(
+              "read compared %0d cycles after the fill's A retries (%0d)", k, tag_result[3]));
       end
     end
   endtask
@@ -883,8 +883,8 @@ module apf_l2_mshr_tb;
     for (int t = 0; t <= Targets; t++) add_op(start, t, OpReadKind, 3, t + 1);
     add_op(start, 20, OpFillKind, 3, 50);
     run(30);
-    check(tag_outcome[Targets+1] == OutRetry, "read beyond the targets retries");
-    for (int t = 1; t < Targets; t++) check(tag_outcome[t+1] == OutMerge, "reads up to Targets merge");
+    check(tag_result[Targets+1] == ResultRetry, "read beyond the targets retries");
+    for (int t = 1; t < Targets; t++) check(tag_result[t+1] == ResultMerge, "reads up to Targets merge");
     random_on = 1'b1;
     read_rate = 0;
     prefetch_rate = 0;
@@ -905,7 +905,7 @@ module apf_l2_mshr_tb;
     add_op(start, 15, OpFillKind, 4, 3);
     run(25);
     drain("late merge");
-    check(tag_outcome[1] == OutAlloc && tag_outcome[2] == OutLateMerge,
+    check(tag_result[1] == ResultAlloc && tag_result[2] == ResultLateMerge,
           "read right behind a prefetch merges late");
     check(fill_dones == done_before + 1, "late-merged MSHR sends its fill done");
   endtask
@@ -924,9 +924,9 @@ module apf_l2_mshr_tb;
     add_op(start, 32, OpFillKind, 7, 6);
     run(40);
     drain("prefetch limit");
-    check(tag_outcome[2] == OutDrop, "second prefetch at the limit is dropped");
-    check(tag_outcome[3] == OutLateMerge, "read merges late");
-    check(tag_outcome[4] == OutAlloc, "a late merge in the pipeline frees a prefetch place");
+    check(tag_result[2] == ResultDrop, "second prefetch at the limit is dropped");
+    check(tag_result[3] == ResultLateMerge, "read merges late");
+    check(tag_result[4] == ResultAlloc, "a late merge in the pipeline frees a prefetch place");
     prefetch_limit = PrefetchLimitW'(Cfg.PrefetchLimitReset);
   endtask
 
@@ -959,8 +959,8 @@ module apf_l2_mshr_tb;
     add_op(start, Mshrs, OpReadKind, 10 + Mshrs, 100);
     add_op(start, Mshrs + 1, OpPrefetchKind, 11 + Mshrs, 101);
     run(Mshrs + 10);
-    check(tag_outcome[100] == OutRetry, "read with no free MSHR retries");
-    check(tag_outcome[101] == OutDrop, "prefetch with no free MSHR drops");
+    check(tag_result[100] == ResultRetry, "read with no free MSHR retries");
+    check(tag_result[101] == ResultDrop, "prefetch with no free MSHR drops");
     random_on = 1'b1;
     read_rate = 0;
     prefetch_rate = 0;
