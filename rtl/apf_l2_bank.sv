@@ -834,7 +834,7 @@ module apf_l2_bank
   // holds still until it is taken.
   logic hint_select, hint_hold_q, hint_taken;
   assign hint_select = hint_valid_q && (hint_hold_q || !mshr_read_valid);
-  assign hint_taken = hint_select && mem_read_ready_i;
+  assign hint_taken  = hint_select && mem_read_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1002,8 +1002,11 @@ module apf_l2_bank
   // held while such an op is in E or F, because a one-cycle reset would otherwise miss its debt.
   // No other prefetch is in the pipeline then, because the port waits for the drain.
   logic mshr_discard;
-  assign mshr_discard = !pf_rst_ni || (is_prefetch(op_e_q) && op_e_q.stale) ||
-                        (is_prefetch(op_f_q) && op_f_q.stale);
+  assign mshr_discard = !pf_rst_ni || (is_prefetch(
+      op_e_q
+  ) && op_e_q.stale) || (is_prefetch(
+      op_f_q
+  ) && op_f_q.stale);
 
   apf_l2_mshr #(
       .Cfg(Cfg)
@@ -1150,7 +1153,9 @@ module apf_l2_bank
 
   a_read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   mem_read_valid_o && !mem_read_ready_i |=> mem_read_valid_o && $stable(mem_read_o));
+                   mem_read_valid_o && !mem_read_ready_i |=> mem_read_valid_o && $stable(
+      mem_read_o
+  ));
 
   a_no_data_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_busy |-> !issue);
@@ -1164,6 +1169,10 @@ module apf_l2_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       event_valid_o
   ) <= (f_valid ? int'(op_f_q.event_need) : 0));
+
+  a_event_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   event_open_i <= EventCountW'(Cfg.EventEntries));
 
   a_event_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
