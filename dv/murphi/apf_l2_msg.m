@@ -3,7 +3,8 @@ const
   PORT_COUNT: 2;
   ID_COUNT: 2;               -- IDs a port
   REQUEST_LIMIT: 3;          -- outstanding requests of both ports together
-  LINE_COUNT: 3;             -- every line maps to the one set
+  LINE_COUNT: 4;             -- every line maps to the one set
+  ENGINE_LINE_COUNT: 3;      -- lines in use while the engine is attached
   WAY_COUNT: 2;
   MSHR_COUNT: 2;
   TARGET_COUNT: 2;
@@ -110,6 +111,12 @@ type
   end;
 
 var
+  -- SETUP
+  -- The L2 runs either with the engine on three lines, or alone on four lines, which a
+  -- dirty victim needs to find every write-back entry or data slot taken.
+  withEngine: boolean;
+  usable: array[Line] of boolean;
+
   -- UPSTREAM AND ENGINE
   request: array[Port] of array[Id] of Request;
   inFlight: array[Line] of boolean;
@@ -646,8 +653,16 @@ begin
 end;
 
 -- START
+ruleset engine: boolean do
 startstate "reset"
+var lines: 0..LINE_COUNT;
 begin
+  withEngine := engine;
+  lines := 0;
+  for x: Line do
+    usable[x] := !engine | lines < ENGINE_LINE_COUNT;
+    if usable[x] then lines := lines + 1; endif;
+  endfor;
   for p: Port do
     for i: Id do
       undefine request[p][i];
@@ -685,11 +700,12 @@ begin
   flush := FLUSH_IDLE;
   undefine walked;
 end;
+end;
 
 -- UPSTREAM PORTS
 ruleset p: Port; i: Id; x: Line do
   rule "read"
-    !request[p][i].busy & Intake() & !OwnWriteback(p, x)
+    usable[x] & !request[p][i].busy & Intake() & !OwnWriteback(p, x)
   ==>
   begin
     request[p][i].busy := true;
@@ -704,7 +720,7 @@ end;
 -- A write-back always carries a new value, because rewriting the latest one shows nothing.
 ruleset p: Port; i: Id; x: Line do
   rule "write-back"
-    !request[p][i].busy & Intake() & !OwnWriteback(p, x) & !OwnRead(p, x)
+    usable[x] & !request[p][i].busy & Intake() & !OwnWriteback(p, x) & !OwnRead(p, x)
   ==>
   begin
     request[p][i].busy := true;
@@ -718,7 +734,8 @@ end;
 -- PREFETCH PORT
 ruleset x: Line; l: Level do
   rule "prefetch taken"
-    !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE & !Draining()
+    withEngine & usable[x] & !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE
+    & !Draining()
     & InFlightCount() < ENGINE_CAP
   ==>
   begin
@@ -739,7 +756,7 @@ end;
 -- The engine forgets its prefetches. Queued ones are removed and owed fill dones are
 -- discarded, and the port waits until the MSHRs that owed one have filled.
 rule "engine reset"
-  true
+  withEngine
 ==>
 begin
   for x: Line do
