@@ -656,6 +656,7 @@ begin
     if pipe[3].out = O_INSTALL then
       a.out := O_INSTALL;
       a.way := pipe[3].way;
+      a.line := pipe[3].line;
       a.data := pipe[3].data;
     else
       a.out := O_DROP;
@@ -734,6 +735,46 @@ begin
 end;
 
 -- CYCLE
+function line_busy(x: Line): boolean;
+begin
+  for s: Stage do
+    if is_op(pipe[s]) then
+      if pipe[s].line = x then return true; endif;
+      if s >= 3 & pipe[s].kind != K_PF & pipe[s].kind != K_READ then
+        if pipe[s].out = O_INSTALL then
+          if pipe[s].victim_dirty then
+            if pipe[s].victim_line = x then return true; endif;
+          endif;
+        endif;
+      endif;
+    elsif pipe[s].kind = K_BUBBLE then
+      if pipe[s].out = O_INSTALL & pipe[s].line = x then return true; endif;
+    endif;
+  endfor;
+  if mshr_of(tables, x) < NUM_MSHRS | (tables.wbe.valid & tables.wbe.line = x) then
+    return true;
+  endif;
+  for i := 0 to RETRY_SIZE - 1 do
+    if i < retry_wait then
+      if retry_q[i].line = x then return true; endif;
+    endif;
+  endfor;
+  for p: Port do
+    if port_in[p].valid then
+      if port_in[p].line = x then return true; endif;
+    endif;
+    for i: Id do
+      if requests[p][i].kind != R_NONE then
+        if requests[p][i].line = x then return true; endif;
+      endif;
+    endfor;
+  endfor;
+  if pf_queue.valid then
+    if pf_queue.line = x then return true; endif;
+  endif;
+  return pf_owed[x];
+end;
+
 function filling_way(w: Way): boolean;
 begin
   for s: Stage do
@@ -803,6 +844,20 @@ begin
     pipe[s] := pipe[s - 1];
   endfor;
   pipe[1] := a;
+
+  -- The bank never looks at data, so the values of a line that nothing in
+  -- flight holds are renamed to start from 0.
+  for x: Line do
+    if !line_busy(x) then
+      if current[x] = 1 then
+        for w: Way do
+          if state_rf.valid[w] & tag_ram[w] = x then data_ram[w] := 1 - data_ram[w]; endif;
+        endfor;
+        memory[x] := 1 - memory[x];
+        current[x] := 0;
+      endif;
+    endif;
+  endfor;
 
   -- The memory copy of a dirty line is dead until the line is written back.
   for w: Way do
@@ -988,8 +1043,8 @@ ruleset p: Port; x: Line do
   ==>
   var v: Value;
   begin
-    v := fresh_value(x);
     cycle();
+    v := fresh_value(x);
     offer(p, R_WB, x, v);
   end;
 endruleset;
