@@ -1452,5 +1452,169 @@ and memory channels is not yet written.
 Pipeline model
 ~~~~~~~~~~~~~~
 
-The cycle-by-cycle model of one bank at the six stages above is not yet
-written.
+``apf_l2_pipe`` is one bank at the six stages above, and each of its rules is
+one clock cycle. In each cycle the op in C forms its rows and compares with the forwarding of
+the visibility table and takes its outcome, the op in D reads or writes the
+data RAM, the op in F writes the state row and the tables, the arbiter fills
+the slot, and the environment does one thing. The tag RAM and the state
+regfile are read at the edge that ends A and return the row from before a
+write at that edge, so any gap in the forwarding shows. The model holds the
+three arrays, the MSHRs with their targets, kind, filling mark and fill-done
+debt, the write-back entry, the retry queue with blockers, in-pipeline marks
+and reservations, the fill buffer, the prefetch queue and the input queue of
+each port. It follows the outcome tables, the install's empty slot and the
+spacing of installs.
+
+In each cycle the environment does nothing or one of these: a read or a
+write-back on either port within the upstream contract, a prefetch of a line
+that has none outstanding, read data for an MSHR (with or without an error),
+or the write ack of the write-back entry. The memory takes reads and writes
+at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size in the model
+   * - Sets, ways, lines, data values
+     - 1, 2, 3, 2
+   * - MSHRs, targets each
+     - 2, 2
+   * - Write-back entries
+     - 1, with its data slot
+   * - Retry queue
+     - 1 waiting + 6
+   * - Fill buffer, prefetch queue, input queue of a port
+     - 1 each
+   * - Prefetch MSHR limit
+     - 1
+   * - Outstanding requests and prefetches
+     - One request a port, at most three together, of which at most one
+       prefetch when there are three
+
+The model checks the following:
+
+* Every read returns a value that the upstream contract allows. Each
+  write-back carries the value that differs from the line's newest, so a lost
+  or reordered write shows with two values.
+* No dirty data is lost. With the pipeline and the retry queue empty, every
+  line outside an MSHR has its newest value in its way, and in memory as well
+  when it is clean or not cached.
+* Every line is in at most one way, MSHR or write-back entry, with every
+  decided op taken as finished.
+* Every request gets exactly one response, on its own port and ID. Every
+  prefetch taken gets exactly one fill done, and no other op sends one.
+* No deadlock. A bank that can neither issue an op nor take read data or a
+  write ack has answered every request and sent every fill done.
+* The tag RAM is never read and written at one edge, the memory never has a
+  read and a write of one line outstanding, no MSHR or write-back entry is
+  taken twice, and the retry queue never overflows.
+
+The environment's free timing reaches the review cases L2-1, L2-2 (a
+write-back hit and a fill of its set one to five slots apart), L2-3 (read
+data in every cycle around the read's compare) and L2-10. To show that the
+checks catch them, we planted each fault, and some others, in a copy of the
+model, and every copy fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault planted in the copy
+     - Check that fails
+   * - MSHR, write-back entry and retry entry changes of older ops not
+       forwarded (L2-1)
+     - MSHR allocated twice
+   * - The dirty bit of the state write at the edge of the read not
+       forwarded (L2-2)
+     - No dirty data lost
+   * - The two state writes that left F not forwarded (L2-2)
+     - A line in at most one way or entry
+   * - A retry entry woken by the MSHR free, an event, instead of a level
+       (L2-3)
+     - No deadlock
+   * - No empty slot after an install (L2-10)
+     - Tag RAM read and written at one edge
+   * - Frees forwarded like every other change
+     - No dirty data lost
+   * - Installs of one set not held four slots apart
+     - No deadlock
+   * - Fills not held four slots behind an install of the set
+     - No dirty data lost
+   * - Write-back installs in the pipeline not compared
+     - No dirty data lost
+
+Without the spacing, two write-back installs of one line from both ports can
+each find the other's retry entry in the pipeline and wait for each other for
+ever, so the spacing rule is needed for that case as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+   * - ``make model`` (``apf_l2_pipe``)
+     - 2,517,182
+     - 6,145,970
+     - 96 s to check with two threads, 131 s with rumur and gcc
+
+What the model leaves out:
+
+* The response queue and the event FIFO. Responses and fill dones are checked
+  at F. Late merge, first use and evicted unused, the prefetch mark and
+  source, and observations are not modelled. With three requests and
+  prefetches at most, the response queue could not fill at this size.
+* LLC-only prefetches and the hint register, aged drops, the flush and its
+  walk, the post-reset sweep, resets, registers and the event margin of the
+  prefetch queue.
+* Backpressure of the memory channels, and write-back entries apart from
+  data slots.
+* A full target list, which needs three reads of one line and so two IDs on
+  a port. No free MSHR is reached only with one prefetch MSHR and two reads.
+* An op takes its outcome at C, with the older op in D already decided. The
+  free MSHRs and write-back entries it counts are those of C, so a free at the
+  edge between C and D is seen one cycle late, which can only add a retry.
+* The ports take the older request first instead of round robin. The
+  environment picks the port of each request freely, so the order in which
+  the two ports' requests issue stays free.
+
+We made these decisions where the specification is silent:
+
+* A new MSHR is the lowest free one.
+* The install blocker names the install's retry entry by its request (port
+  and ID).
+* A response counts as transferred at the end of F, for the rule that a read
+  sees every write-back whose ack came before it was taken.
+* A fill with an error is not an install, so the spacing of installs does
+  not hold it back.
+
+The model found two cases under earlier rules, which forwarded every change
+and let installs issue in any slot. The rules above (a free is never
+forwarded, installs of one set four slots apart) close both, so the
+specification needs no change for them. The testbench must turn each into a
+directed test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case, slot by slot
+     - Expected
+   * - ``l2_wb_meets_fill``
+     - A prefetch of X holds an MSHR, and its read data comes back. The fill
+       issues in slot ``t``, and a write-back of X is taken in ``t + 1`` and
+       issues in ``t + 2``. With the MSHR free forwarded, the write-back hit
+       in C (``t + 4``), wrote its data at ``t + 5`` and was acked, and the
+       install's data write at ``t + 6`` overwrote it.
+     - The write-back retries on the filling MSHR and hits after the fill's
+       F. A later read returns the written value.
+   * - ``l2_install_spacing``
+     - The set is empty. Write-back misses of X0 (port 0) and X2 (port 1)
+       wait as installs, and the read data of a prefetch of X1 arrives.
+       Without the spacing, X0 installs into way 0 in slot ``t``, X1 into way
+       1 in ``t + 1``, and X2 in ``t + 2`` takes way 0 as its dirty victim
+       and reads it at ``t + 5``, one edge before X0's data lands at
+       ``t + 6``. The write-back entry takes stale data.
+     - The installs issue at least four slots apart, and the memory write of
+       X0 carries X0's value.
