@@ -1245,6 +1245,16 @@ module apf_l2_mshr_tb;
     ready_rate = 100;
     wb_run(1000, 100, 4 * WbEntries);
 
+    // reset with entries waiting for their writes and acks
+    ready_rate = 20;
+    for (int n = 0; n < 200; n++) wb_step(80, 3 * WbEntries);
+    wb_reset();
+    reset_all();
+    check(wb_empty && !wb_write_valid && wb_room && wb_free_valid,
+          "reset empties the write-back entries");
+    ready_rate = 60;
+    wb_run(1000, 60, 3 * WbEntries);
+
     $display("apf_l2_mshr_tb: %0d cycles, %0d passed, %0d failed", cycle, passed, failed);
     if (failed != 0) $fatal(1, "apf_l2_mshr_tb failed");
     $finish;
