@@ -128,8 +128,8 @@ module apf_l2_mshr
   assign op_d = update_valid_i ? update_op_i : MshrNone;
 
   always_comb begin
-    update_d.index = update_index_i;
-    update_d.line = update_line_i;
+    update_d.index  = update_index_i;
+    update_d.line   = update_line_i;
     update_d.target = update_target_i;
     update_d.source = update_source_i;
   end
@@ -164,18 +164,18 @@ module apf_l2_mshr
   end
 
   // ENTRIES
-  logic [Mshrs-1:0]                          valid_q;
-  logic [Mshrs-1:0][LineW-1:0]               line_q;
-  logic [Mshrs-1:0]                          prefetch_q;  // kind, cleared by a late merge
-  logic [Mshrs-1:0]                          debt_q;  // owes a fill done
-  logic [Mshrs-1:0]                          discarded_q;  // owes a fill done to discard
-  logic [Mshrs-1:0][SourceW-1:0]             source_q;
-  logic [Mshrs-1:0]                          filling_q;
-  logic [Mshrs-1:0]                          sent_q;  // memory read handed on
-  logic [Mshrs-1:0][CountW-1:0]              count_q;
-  logic [Mshrs-1:0][Targets-1:0]             target_written;
-  l2_target_t [Mshrs-1:0][Targets-1:0]      target_q;
-  logic [Mshrs-1:0]                          read_taken;
+  logic       [Mshrs-1:0]              valid_q;
+  logic       [Mshrs-1:0][  LineW-1:0] line_q;
+  logic       [Mshrs-1:0]              prefetch_q;  // kind, cleared by a late merge
+  logic       [Mshrs-1:0]              debt_q;  // owes a fill done
+  logic       [Mshrs-1:0]              discarded_q;  // owes a fill done to discard
+  logic       [Mshrs-1:0][SourceW-1:0] source_q;
+  logic       [Mshrs-1:0]              filling_q;
+  logic       [Mshrs-1:0]              sent_q;  // memory read handed on
+  logic       [Mshrs-1:0][ CountW-1:0] count_q;
+  logic       [Mshrs-1:0][Targets-1:0] target_written;
+  l2_target_t [Mshrs-1:0][Targets-1:0] target_q;
+  logic       [Mshrs-1:0]              read_taken;
 
   // The op that leaves F writes its entry, the fill in A sets its mark, and an engine reset turns
   // every debt into one that is discarded.
@@ -381,7 +381,7 @@ module apf_l2_mshr
   always_comb begin
     logic [MshrW-1:0] candidate;
     read_pick = read_last_q;
-    read_any = 1'b0;
+    read_any  = 1'b0;
     candidate = read_last_q;
     for (int step = 0; step < Mshrs; step++) begin
       candidate = (candidate == LastIndex) ? '0 : candidate + MshrW'(1);
@@ -433,8 +433,9 @@ module apf_l2_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
 
   a_alloc_free_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   is_alloc(op_d) |-> free_valid_o && !taken[update_d.index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_alloc(
+      op_d
+  ) |-> free_valid_o && !taken[update_d.index]);
 
   a_prefetch_alloc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -180,8 +180,8 @@ module apf_l2_wb
   always_comb begin
     logic [WbW-1:0] candidate;
     write_pick = write_last_q;
-    write_any = 1'b0;
-    candidate = write_last_q;
+    write_any  = 1'b0;
+    candidate  = write_last_q;
     for (int step = 0; step < Entries; step++) begin
       candidate = (candidate == LastIndex) ? '0 : candidate + WbW'(1);
       if (!write_any && holding_q[candidate]) begin
@@ -269,11 +269,10 @@ module apf_l2_wb
   // DECIDE
   // The op in D counts the entries and slots that the ops in E and F take.
   logic [Entries-1:0] taken;
-  logic [ClaimW-1:0] slots_claimed;
+  logic [ ClaimW-1:0] slots_claimed;
 
   assign taken = valid_q | alloc_e_entry | alloc_f_entry;
-  assign slots_claimed = ClaimW'(slots_busy) + ClaimW'(alloc_e_q) +
-      ClaimW'(alloc_f_q);
+  assign slots_claimed = ClaimW'(slots_busy) + ClaimW'(alloc_e_q) + ClaimW'(alloc_f_q);
 
   always_comb begin
     free_valid_o = 1'b0;
@@ -289,8 +288,8 @@ module apf_l2_wb
 
   // STATUS
   assign valid_o = valid_q;
-  assign line_o = line_q;
-  assign room_o = !(&valid_q) && slots_busy < SlotCountW'(Slots);
+  assign line_o  = line_q;
+  assign room_o  = !(&valid_q) && slots_busy < SlotCountW'(Slots);
   assign empty_o = !(|valid_q) && !alloc_e_q && !alloc_f_q;
 
   // ASSERTIONS
@@ -321,8 +320,9 @@ module apf_l2_wb
                    ack_valid_i |-> valid_q[ack_index_i] && !holding_q[ack_index_i]);
 
   a_slots_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $countones(holding_q) == int'(slots_busy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      holding_q
+  ) == int'(slots_busy));
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

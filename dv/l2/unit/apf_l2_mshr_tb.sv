@@ -186,9 +186,9 @@ module apf_l2_mshr_tb;
     logic [LineW-1:0]   line;
     l2_target_t         target;
     logic [SourceW-1:0] source;
-    int                 mshr;         // fill
-    logic               error;        // fill
-    int                 tag;          // directed op, 0 for random
+    int                 mshr;          // fill
+    logic               error;         // fill
+    int                 tag;           // directed op, 0 for random
     // compare in C
     logic               match;
     int                 index;
@@ -212,8 +212,8 @@ module apf_l2_mshr_tb;
   } result_e;
 
   typedef struct {
-    int  mshr;
-    int  due;
+    int   mshr;
+    int   due;
     logic error;
   } arrival_t;
 
@@ -354,7 +354,7 @@ module apf_l2_mshr_tb;
         end
         check(found >= 0, $sformatf("directed fill %0d finds its read data", op.tag));
         if (found < 0) return empty_op();
-        op.mshr = ready_fills[found].mshr;
+        op.mshr  = ready_fills[found].mshr;
         op.error = ready_fills[found].error;
         ready_fills.delete(found);
       end
@@ -371,11 +371,11 @@ module apf_l2_mshr_tb;
     // a fill goes first, then a retried read, then new work
     if (ready_fills.size() > 0 && $urandom_range(99) < fill_rate) begin
       arrival_t arrival;
-      arrival = ready_fills.pop_front();
-      op.kind = OpFillKind;
-      op.mshr = arrival.mshr;
+      arrival  = ready_fills.pop_front();
+      op.kind  = OpFillKind;
+      op.mshr  = arrival.mshr;
       op.error = arrival.error;
-      op.line = table_q[op.mshr].line;
+      op.line  = table_q[op.mshr].line;
       return op;
     end
     if (retries.size() > 0 && retries[0].due <= cycle && $urandom_range(99) < 70) begin
@@ -394,8 +394,8 @@ module apf_l2_mshr_tb;
       outstanding_line[op.target] = op.line;
       reads_issued++;
     end else if ($urandom_range(99) < prefetch_rate) begin
-      op.kind = OpPrefetchKind;
-      op.line = pool_line($urandom_range(line_pool - 1));
+      op.kind   = OpPrefetchKind;
+      op.line   = pool_line($urandom_range(line_pool - 1));
       op.source = SourceW'($urandom_range((1 << SourceW) - 1));
     end
     return op;
@@ -411,7 +411,7 @@ module apf_l2_mshr_tb;
     result_e result;
     view(StageD + 1, StageF, seen);
     prefetch_count = 0;
-    any_free_seen = 1'b0;
+    any_free_seen  = 1'b0;
     for (int m = 0; m < Mshrs; m++) begin
       if (seen[m].valid && seen[m].prefetch) prefetch_count++;
       if (!seen[m].valid) any_free_seen = 1'b1;
@@ -422,8 +422,11 @@ module apf_l2_mshr_tb;
       check(!seen[free_index].valid, $sformatf("free MSHR %0d is free", free_index));
     end
     check(prefetch_room == (prefetch_count < int'(prefetch_limit)), $sformatf(
-          "prefetch room %0b with %0d prefetch MSHRs and limit %0d", prefetch_room,
-          prefetch_count, prefetch_limit));
+          "prefetch room %0b with %0d prefetch MSHRs and limit %0d",
+          prefetch_room,
+          prefetch_count,
+          prefetch_limit
+          ));
 
     result = ResultNone;
     pipe[StageD].update = MshrNone;
@@ -497,7 +500,7 @@ module apf_l2_mshr_tb;
     int hits;
     int index;
     view(StageD, StageF, seen);
-    hits = 0;
+    hits  = 0;
     index = 0;
     for (int m = 0; m < Mshrs; m++) begin
       if (seen[m].valid && seen[m].line == compare_line) begin
@@ -548,8 +551,8 @@ module apf_l2_mshr_tb;
     end
     if (pipe[StageF].update != MshrFree) begin
       arrival_t arrival;
-      arrival.mshr = m;
-      arrival.due = cycle;
+      arrival.mshr  = m;
+      arrival.due   = cycle;
       arrival.error = pipe[StageF].error;
       ready_fills.push_back(arrival);
       return;
@@ -578,8 +581,10 @@ module apf_l2_mshr_tb;
             "memory read of MSHR %0d is its first", m));
       check(read_line == table_q[m].line, "memory read line");
       if (!presented) presented_kind = table_q[m].prefetch ? MemPrefetch : MemDemand;
-      check(read_kind == presented_kind || read_kind == (table_q[m].prefetch ? MemPrefetch :
-            MemDemand), "memory read kind of the MSHR");
+      check(
+          read_kind == presented_kind || read_kind == (table_q[m].prefetch ? MemPrefetch :
+            MemDemand),
+          "memory read kind of the MSHR");
     end
   endtask
 
@@ -738,8 +743,12 @@ module apf_l2_mshr_tb;
     check(answered == reads_issued, $sformatf(
           "%s: %0d of %0d reads answered", name, answered, reads_issued));
     check(prefetch_allocs == fill_dones + discards, $sformatf(
-          "%s: %0d prefetch MSHRs, %0d fill dones, %0d discarded", name, prefetch_allocs,
-          fill_dones, discards));
+          "%s: %0d prefetch MSHRs, %0d fill dones, %0d discarded",
+          name,
+          prefetch_allocs,
+          fill_dones,
+          discards
+          ));
     read_rate = read_rate_kept;
     prefetch_rate = prefetch_rate_kept;
   endtask
@@ -818,12 +827,12 @@ module apf_l2_mshr_tb;
   endtask
 
   task automatic directed_setup();
-    random_on = 1'b0;
-    read_ready = 1'b1;
-    ready_rate = 100;
+    random_on   = 1'b0;
+    read_ready  = 1'b1;
+    ready_rate  = 100;
     latency_max = 0;
-    wait_rate = 0;
-    error_rate = 0;
+    wait_rate   = 0;
+    error_rate  = 0;
     tag_result.delete();
     script.delete();
     clear_counts();
@@ -840,9 +849,10 @@ module apf_l2_mshr_tb;
       add_op(start, 20, OpFillKind, 1, 3);
       run(30);
       drain("same line");
-      check(tag_result[1] == ResultAlloc && tag_result[2] == ResultMerge, $sformatf(
-            "reads %0d slots apart: allocation and merge (%0d, %0d)", k, tag_result[1],
-            tag_result[2]));
+      check(
+          tag_result[1] == ResultAlloc && tag_result[2] == ResultMerge, $sformatf(
+          "reads %0d slots apart: allocation and merge (%0d, %0d)", k, tag_result[1], tag_result[2]
+          ));
       check(reads_sent == 1, $sformatf("reads %0d slots apart: one memory read", k));
     end
   endtask
@@ -884,7 +894,8 @@ module apf_l2_mshr_tb;
     add_op(start, 20, OpFillKind, 3, 50);
     run(30);
     check(tag_result[Targets+1] == ResultRetry, "read beyond the targets retries");
-    for (int t = 1; t < Targets; t++) check(tag_result[t+1] == ResultMerge, "reads up to Targets merge");
+    for (int t = 1; t < Targets; t++)
+      check(tag_result[t+1] == ResultMerge, "reads up to Targets merge");
     random_on = 1'b1;
     read_rate = 0;
     prefetch_rate = 0;
@@ -1050,8 +1061,8 @@ module apf_l2_mshr_tb;
     check(wb_free_valid == any_free_seen, "write-back entry and data slot free");
     alloc.valid = 1'b0;
     alloc.index = int'(wb_free_index);
-    alloc.line = pool_line(200 + $urandom_range(pool - 1));
-    alloc.data = random_data();
+    alloc.line  = pool_line(200 + $urandom_range(pool - 1));
+    alloc.data  = random_data();
     if (wb_free_valid && $urandom_range(99) < alloc_rate) begin
       // a victim is never a line that is already in an entry
       wb_compare_line = alloc.line;
@@ -1074,7 +1085,7 @@ module apf_l2_mshr_tb;
     #1;
 
     // C: registered entries and the allocations in D, E and F
-    hits = 0;
+    hits  = 0;
     index = 0;
     for (int e = 0; e < WbEntries; e++) begin
       if (wb_table[e].valid && wb_table[e].line == wb_compare_line) begin
@@ -1132,7 +1143,7 @@ module apf_l2_mshr_tb;
 
   task automatic wb_reset();
     for (int e = 0; e < WbEntries; e++) begin
-      wb_table[e].valid = 1'b0;
+      wb_table[e].valid   = 1'b0;
       wb_table[e].holding = 1'b0;
     end
     for (int s = 0; s < 3; s++) wb_pipe[s].valid = 1'b0;
@@ -1152,13 +1163,17 @@ module apf_l2_mshr_tb;
 
   task automatic wb_run(input int cycles, input int alloc_rate, input int pool);
     for (int n = 0; n < cycles; n++) wb_step(alloc_rate, pool);
-    for (int n = 0; n < 400 && (wb_allocs != wb_acks || wb_pipe[1].valid || wb_pipe[2].valid);
-         n++) begin
+    for (
+        int n = 0; n < 400 && (wb_allocs != wb_acks || wb_pipe[1].valid || wb_pipe[2].valid); n++
+    ) begin
       wb_step(0, pool);
     end
     check(wb_allocs == wb_writes && wb_writes == wb_acks, $sformatf(
-          "every write-back entry written once and acked (%0d, %0d, %0d)", wb_allocs, wb_writes,
-          wb_acks));
+          "every write-back entry written once and acked (%0d, %0d, %0d)",
+          wb_allocs,
+          wb_writes,
+          wb_acks
+          ));
     check(wb_empty, "write-back entries empty after the acks");
   endtask
 
@@ -1203,9 +1218,10 @@ module apf_l2_mshr_tb;
     line_pool = 4;
     run(4000);
     drain("few lines");
-    $display("apf_l2_mshr_tb: few lines: %0d reads, %0d merges (%0d late), %0d retries (%0d full, %0d filling), %0d prefetch MSHRs, %0d drops, %0d fill dones, %0d discarded, %0d waits",
-             reads_issued, merges, late_merges, retry_count, full_retries, filling_retries,
-             prefetch_allocs, drops, fill_dones, discards, waits);
+    $display(
+        "apf_l2_mshr_tb: few lines: %0d reads, %0d merges (%0d late), %0d retries (%0d full, %0d filling), %0d prefetch MSHRs, %0d drops, %0d fill dones, %0d discarded, %0d waits",
+        reads_issued, merges, late_merges, retry_count, full_retries, filling_retries,
+        prefetch_allocs, drops, fill_dones, discards, waits);
     check(merges > 0 && late_merges > 0 && full_retries > 0 && filling_retries > 0,
           "few lines: merges, late merges and both kinds of MSHR retry seen");
 
@@ -1221,9 +1237,10 @@ module apf_l2_mshr_tb;
       run(1500);
     end
     drain("many lines");
-    $display("apf_l2_mshr_tb: many lines: %0d reads, %0d merges, %0d retries (%0d no free MSHR), %0d prefetch MSHRs, %0d drops (%0d at the limit), %0d fill dones, %0d discarded",
-             reads_issued, merges, retry_count, no_free_retries, prefetch_allocs, drops,
-             limit_drops, fill_dones, discards);
+    $display(
+        "apf_l2_mshr_tb: many lines: %0d reads, %0d merges, %0d retries (%0d no free MSHR), %0d prefetch MSHRs, %0d drops (%0d at the limit), %0d fill dones, %0d discarded",
+        reads_issued, merges, retry_count, no_free_retries, prefetch_allocs, drops, limit_drops,
+        fill_dones, discards);
     check(no_free_retries > 0 && limit_drops > 0,
           "many lines: retries with no free MSHR and drops at the limit seen");
 
