@@ -857,10 +857,10 @@ module apf_l2_mshr_tb;
     end
   endtask
 
-  // A read whose Compare comes in or before the cycle of the fill's A merges, and one whose
-  // Compare comes after it retries.
+  // A read whose Compare comes in or before the cycle of the fill's A merges, one whose Compare
+  // comes after it up to the fill's F retries, and one after that finds the MSHR free.
   task automatic directed_fill_race();
-    for (int k = -4; k <= 4; k++) begin
+    for (int k = -4; k <= StageF + 1; k++) begin
       int start;
       if (k == StageC) continue;  // the fill's own slot
       directed_setup();
@@ -878,9 +878,12 @@ module apf_l2_mshr_tb;
       if (k <= 0) begin
         check(tag_result[3] == ResultMerge, $sformatf(
               "read compared %0d cycles from the fill's A merges (%0d)", k, tag_result[3]));
-      end else begin
+      end else if (k <= StageF) begin
         check(tag_result[3] == ResultRetry, $sformatf(
               "read compared %0d cycles after the fill's A retries (%0d)", k, tag_result[3]));
+      end else begin
+        check(tag_result[3] == ResultAlloc, $sformatf(
+              "read compared after the fill's F finds the MSHR free (%0d)", tag_result[3]));
       end
     end
   endtask
