@@ -15,6 +15,7 @@ module apf_l2_queues_tb;
   // DUTS
   logic clk;
   logic rst_n;
+  logic pf_rst_n;
 
   logic [NumBanks-1:0] obs_valid;
   train_lane_t [NumBanks-1:0] obs;
@@ -27,6 +28,8 @@ module apf_l2_queues_tb;
   logic [NumBanks-1:0][CountW-1:0] event_open;
   logic [NumBanks-1:0] prefetch_room;
   logic prefetch_room_all;
+  logic event_discard;
+  logic fill_done_held;
   feedback_t feedback;
 
   apf_l2_obs_queue #(
@@ -47,12 +50,15 @@ module apf_l2_queues_tb;
   ) u_events (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .pf_rst_ni          (pf_rst_n),
       .event_valid_i      (event_valid),
       .event_i            (events),
       .reserved_i         (event_reserved),
       .open_o             (event_open),
       .prefetch_room_o    (prefetch_room),
       .prefetch_room_all_o(prefetch_room_all),
+      .discard_o          (event_discard),
+      .fill_done_held_o   (fill_done_held),
       .feedback_o         (feedback)
   );
 
@@ -73,6 +79,13 @@ module apf_l2_queues_tb;
   int last_bank;
   feedback_t feedback_expect;
   int events_out;
+
+  // Engine reset: the oldest entries of each FIFO written before it, and whether the event in
+  // the output register left its FIFO as one of them
+  int stale_left[NumBanks];
+  bit expect_stale;
+  int discarded;
+  int fill_dones_sent;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -98,7 +111,8 @@ module apf_l2_queues_tb;
   function automatic feedback_t make_event(input int bank);
     feedback_t event_word;
     event_word.valid = 1'b1;
-    event_word.kind = fb_kind_e'($urandom_range(3));
+    // The banks write no fill done while the engine is in reset
+    event_word.kind = fb_kind_e'(pf_rst_n ? $urandom_range(3) : $urandom_range(3, 1));
     event_word.line = LineW'(serial) << 4 | LineW'(bank);
     event_word.source = engine_e'($urandom_range(3));
     event_word.victim_valid = 1'($urandom_range(1));
@@ -183,13 +197,32 @@ module apf_l2_queues_tb;
       end
       check(prefetch_room_all == all_room, "prefetch room in every bank");
     end
-    check(feedback == feedback_expect, $sformatf(
-          "feedback line %0h valid %0b, expected line %0h valid %0b",
-          feedback.line,
-          feedback.valid,
-          feedback_expect.line,
-          feedback_expect.valid
-          ));
+    // A fill done that left a FIFO before an engine reset, or is shown during one, is discarded
+    begin
+      bit discard_expect;
+      bit held_expect;
+      discard_expect = feedback_expect.valid && feedback_expect.kind == FbFillDone &&
+                       (expect_stale || !pf_rst_n);
+      check(event_discard == discard_expect, $sformatf(
+            "discard %0b, expected %0b", event_discard, discard_expect));
+      check(feedback == (discard_expect ? '0 : feedback_expect), $sformatf(
+            "feedback line %0h valid %0b, expected line %0h valid %0b",
+            feedback.line,
+            feedback.valid,
+            feedback_expect.line,
+            feedback_expect.valid && !discard_expect
+            ));
+      if (discard_expect) discarded++;
+      if (feedback.valid && feedback.kind == FbFillDone) fill_dones_sent++;
+      held_expect = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int i = stale_left[b]; i < event_model[b].size(); i++) begin
+          if (event_model[b][i].kind == FbFillDone) held_expect = 1'b1;
+        end
+      end
+      check(fill_done_held == held_expect, $sformatf(
+            "fill done held %0b, expected %0b", fill_done_held, held_expect));
+    end
 
     @(posedge clk);
     for (int k = 0; k < popped; k++) begin
@@ -202,15 +235,21 @@ module apf_l2_queues_tb;
 
     // round robin from the bank after the last one served, then this cycle's pushes
     feedback_expect = '0;
+    expect_stale = 1'b0;
     for (int step = 1; step <= NumBanks; step++) begin
       int b;
       b = (last_bank + step) % NumBanks;
       if (event_model[b].size() > 0) begin
         feedback_expect = event_model[b].pop_front();
+        expect_stale = stale_left[b] > 0 || !pf_rst_n;
+        if (stale_left[b] > 0) stale_left[b]--;
         last_bank = b;
         events_out++;
         break;
       end
+    end
+    if (!pf_rst_n) begin
+      for (int b = 0; b < NumBanks; b++) stale_left[b] = event_model[b].size();
     end
     for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < EventPush; k++) begin
@@ -225,9 +264,12 @@ module apf_l2_queues_tb;
 
   task automatic reset_all();
     rst_n = 1'b0;
+    pf_rst_n = 1'b1;
     drive_idle();
     obs_model.delete();
     for (int b = 0; b < NumBanks; b++) event_model[b].delete();
+    for (int b = 0; b < NumBanks; b++) stale_left[b] = 0;
+    expect_stale = 1'b0;
     last_bank = NumBanks - 1;
     feedback_expect = '0;
     repeat (3) @(negedge clk);
@@ -298,12 +340,84 @@ module apf_l2_queues_tb;
     run_events(40, 0);
   endtask
 
+  // Fill dones in the FIFOs and in the output register at an engine reset of the given length are
+  // discarded and counted, none reaches the port during the reset, and events written after it
+  // leave as usual.
+  task automatic test_engine_reset(input int length);
+    int fill_dones;
+    int start_discarded;
+    int start_sent;
+    int start_out;
+    run_events(60, 70);
+    fill_dones = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      foreach (event_model[b][i]) if (event_model[b][i].kind == FbFillDone) fill_dones++;
+    end
+    if (feedback_expect.valid && feedback_expect.kind == FbFillDone) fill_dones++;
+    check(fill_dones > 0, "fill dones wait at the engine reset");
+    check(fill_done_held, "a waiting fill done is held");
+    start_discarded = discarded;
+    start_sent = fill_dones_sent;
+    pf_rst_n = 1'b0;
+    run_events(length, 50);
+    pf_rst_n = 1'b1;
+    run_events(EventDepth * NumBanks + 4, 0);
+    check(discarded - start_discarded == fill_dones, $sformatf(
+          "%0d fill dones discarded, %0d waited at the engine reset",
+          discarded - start_discarded,
+          fill_dones
+          ));
+    check(fill_dones_sent == start_sent, "no fill done from before the reset is sent");
+    check(!fill_done_held, "nothing is held once the FIFOs are empty");
+
+    // fill dones written after the reset are sent
+    start_out = fill_dones_sent;
+    run_events(30, 60);
+    run_events(EventDepth * NumBanks + 4, 0);
+    check(fill_dones_sent > start_out, "fill dones written after the reset are sent");
+    check(discarded - start_discarded == fill_dones,
+          "nothing written after the reset is discarded");
+  endtask
+
+  // One fill done in an empty FIFO is held until it leaves, and an engine reset ends the hold
+  task automatic test_fill_done_held();
+    run_events(EventDepth * NumBanks + 4, 0);
+    event_valid[0][0] = 1'b1;
+    events[0][0] = make_event(0);
+    events[0][0].kind = FbFillDone;
+    event_reserved[0] = CountW'(1);
+    check(!fill_done_held, "nothing held before the write");
+    step();
+    check(fill_done_held, "a written fill done is held");
+    step();
+    check(!fill_done_held, "the fill done has left its FIFO");
+    step();
+
+    // the second one waits behind events of another kind and is discarded
+    for (int k = 0; k < EventPush; k++) begin
+      event_valid[NumBanks-1][k] = 1'b1;
+      events[NumBanks-1][k] = make_event(NumBanks - 1);
+      events[NumBanks-1][k].kind = (k == EventPush - 1) ? FbFillDone : FbFirstUse;
+    end
+    event_reserved[NumBanks-1] = CountW'(EventPush);
+    step();
+    check(fill_done_held, "a fill done behind another event is held");
+    pf_rst_n = 1'b0;
+    step();
+    check(!fill_done_held, "an engine reset ends the hold");
+    pf_rst_n = 1'b1;
+    run_events(8, 0);
+  endtask
+
   initial begin
     int seed;
     passed = 0;
     failed = 0;
     cycle = 0;
     serial = 1;
+    pf_rst_n = 1'b1;
+    discarded = 0;
+    fill_dones_sent = 0;
     obs_dropped = 0;
     obs_taken = 0;
     events_out = 0;
@@ -315,6 +429,10 @@ module apf_l2_queues_tb;
     run_observations(2000, 40);
     run_events(2000, 30);
     test_reset_mid_traffic();
+    test_fill_done_held();
+    test_engine_reset(1);
+    test_engine_reset(5);
+    test_engine_reset(EventDepth + 3);
     for (int n = 0; n < 2000; n++) begin
       for (int b = 0; b < NumBanks; b++) begin
         if ($urandom_range(99) < 50) begin
@@ -327,6 +445,7 @@ module apf_l2_queues_tb;
     end
     $display("apf_l2_queues_tb: %0d observations out, %0d dropped, %0d events out", obs_taken,
              obs_dropped, events_out);
+    $display("apf_l2_queues_tb: %0d fill dones discarded at engine resets", discarded);
     $display("apf_l2_queues_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "apf_l2_queues_tb failed");
     $finish;
