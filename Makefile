@@ -22,6 +22,11 @@ lint:
 	slang -q -Werror -f rtl/apf.f --top apf_top
 	slang -q -Werror -f rtl/apf.f --top apf_top -DAPF_SMALL
 	$(foreach unit,$(L2_UNITS),$(call L2_LINT,apf_l2_$(unit)))
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint.vlt -f rtl/apf.f $(L2_ONLY_SOURCES)
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint.vlt -f rtl/apf.f $(L2_ONLY_SOURCES) \
+	  -DAPF_SMALL
+	slang -q -Werror -f rtl/apf.f $(L2_ONLY_SOURCES) --top apf_top --top apf_l2_top
+	slang -q -Werror -f rtl/apf.f $(L2_ONLY_SOURCES) --top apf_top --top apf_l2_top -DAPF_SMALL
 
 MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeram_256x128.lib)
 
@@ -31,22 +36,27 @@ define newline
 endef
 
 # L2 UNITS
-# Until the L2 has its top, each unit is checked as its own top. The L2 units use few of the
-# shared packages' parameters, so UNUSEDPARAM is off in their lint.
-L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter regs
-L2_ARRAYS := tag_ram state_rf data_ram
+# Each unit is checked as its own top, and the whole L2 with apf_l2_top as top. A unit alone
+# uses few of the shared packages' parameters, so UNUSEDPARAM is off in the units' lint. The top
+# is linted with the waivers of rtl/lint.vlt only, and again beside apf_top, which takes the
+# files that both lists share once. The side-by-side run has two tops, so MULTITOP is off.
+L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter regs bank mshr wb retry \
+  pfq top
+L2_ONLY_SOURCES := $(filter-out $(shell cat rtl/apf.f),$(shell cat rtl/apf_l2.f))
+L2_UNUSED = $(if $(filter apf_l2_top,$(1)),,-Wno-UNUSEDPARAM)
+L2_ARRAYS := tag_ram state_rf data_ram bank top
 L2_MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_256x256.lib \
   fakeram_256x64.lib fakeram7_256x32.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
 
 define L2_LINT
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1)
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1) -DAPF_SMALL
+	$(VERILATOR) --lint-only -Wall $(L2_UNUSED) rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1)
+	$(VERILATOR) --lint-only -Wall $(L2_UNUSED) rtl/lint.vlt -f rtl/apf_l2.f --top-module $(1) -DAPF_SMALL
 	slang -q -Werror -f rtl/apf_l2.f --top $(1)
 	slang -q -Werror -f rtl/apf_l2.f --top $(1) -DAPF_SMALL
 
 endef
 
-# $(1) is the unit and $(2) the build. Only the arrays have macros.
+# $(1) is the unit and $(2) the build. Only the arrays and the units that hold them have macros.
 L2_ELAB = yosys -q -l $(BUILD)/elab_l2_$(1)_$(2).log -p "read_liberty -lib $(L2_MACRO_LIBS); \
   read_slang -D APF_ASAP7 $(if $(filter small,$(2)),-D APF_SMALL) -f rtl/apf_l2.f --top apf_l2_$(1); \
   script syn/elab.ys l2_checks; \

@@ -21,3 +21,4 @@ rtl/apf_l2_bank_fill.sv
 rtl/apf_l2_bank_decide.sv
 rtl/apf_l2_bank_finish.sv
 rtl/apf_l2_bank.sv
+rtl/apf_l2_top.sv

@@ -68,6 +68,33 @@ select -assert-count 2 t:fakeram7_64x256
 select -assert-count 2 t:fake*
 stat
 
+# A bank holds one tag, state and data array, and the top holds one bank a bank
+l2_bank_full_macros:
+select -assert-count 68 t:fakeram7_256x256
+select -assert-count 2 t:fakeram_256x64
+select -assert-count 2 t:fakeram7_256x32
+select -assert-count 4 t:fakeregfile_128x64
+select -assert-count 76 t:fake*
+stat
+
+l2_bank_small_macros:
+select -assert-count 2 t:fakeram7_64x256
+select -assert-count 2 t:fake*
+stat
+
+l2_top_full_macros:
+select -assert-count 272 t:fakeram7_256x256
+select -assert-count 8 t:fakeram_256x64
+select -assert-count 8 t:fakeram7_256x32
+select -assert-count 16 t:fakeregfile_128x64
+select -assert-count 304 t:fake*
+stat
+
+l2_top_small_macros:
+select -assert-count 4 t:fakeram7_64x256
+select -assert-count 4 t:fake*
+stat
+
 # Units without arrays
 l2_logic_macros:
 select -assert-none t:fake*
