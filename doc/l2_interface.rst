@@ -583,7 +583,11 @@ An install is not eligible in a cycle in which an install of the same set is
 in R or C, so two installs of one set issue at least four slots apart. A
 later install can then read its victim's data only after every earlier
 install of the set has written its own, also when the replacement bits point
-back at a way that was just installed, which happens with two ways.
+back at a way that was just installed, which happens with two ways. The
+spacing also keeps two write-back installs of one line from both ports from
+finding each other's in-pipeline mark and waiting for each other for ever,
+because the older one's Compare then comes before the younger one issues. A
+fill with an error is not an install and is not held back.
 
 Visibility
 ~~~~~~~~~~
@@ -954,8 +958,9 @@ its debt. A demand MSHR owes none, so a demand fill, with or without an error,
 sends no fill done. After an engine reset the debt is discarded instead of
 sent (see Resets).
 
-Each MSHR sends one memory read, with its ID and with the kind it has when the
-request is taken (0 demand, 1 prefetch). The order of the reads of different
+Which free MSHR, write-back entry or data slot an op takes is free. Each MSHR
+sends one memory read, with its ID and with the kind it has when the request
+is taken (0 demand, 1 prefetch). The order of the reads of different
 MSHRs and banks is free. The MSHR is marked filling when its fill issues, and
 from then on a read or write-back of the line retries. It is freed at the
 edge that ends the fill's F, and the freed MSHR is seen from the next cycle.
