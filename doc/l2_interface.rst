@@ -646,7 +646,8 @@ same row. A write-back hit writes at its own D edge, which is earlier than the
 D edge of every younger op. An install writes at ``t + 6``, and every op to
 its line that issues before ``t + 4`` meets the filling MSHR or the install's
 retry entry, which the install frees at the edge that ends its F
-(``t + 5``).
+(``t + 5``). The next install of the set issues at ``t + 4`` or later, so its
+victim read at ``t + 7`` or later comes after that write.
 
 Reservations
 ~~~~~~~~~~~~
