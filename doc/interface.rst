@@ -483,20 +483,37 @@ The multiplier is odd and has eight canonical signed digits (2^30 - 2^26 -
 subtracted, every term and the sum taken modulo 2^32. The hardware adds them in
 the exit stage.
 
-We computed these properties of a repeated walk of one list with the
-successor table alone, at distance 1 and degree 2:
+The model self-test (``make model-test``) measures these properties of a list
+walked twice with the successor table alone, at distance 1 and degree 2. A
+line is kept when its access in the second pass proposes the next line of the
+list.
 
-* Lists of 2,048 equal-sized nodes packed one after another (a node size of
-  ``s`` bytes puts successive nodes ``s / 64`` lines apart), node sizes 16 to
-  4,096 bytes in steps of 8: every size keeps at least 50% of its second pass.
-  The worst is 4,048 bytes (64%).
-* Runs of 2,048 lines at a pitch of 2^k lines, k from 0 to 19, and 2,048
-  consecutive lines that straddle a power-of-two boundary keep every line.
-* 2,048 lines at random addresses in 64 MiB keep about 92%.
+* Lists of 2,048 equal-sized nodes packed one after another from byte address
+  0x8000000 (a node size of ``s`` bytes puts successive nodes ``s / 64`` lines
+  apart, and nodes in one line are one access), node sizes 16 to 4,096 bytes
+  in steps of 8: every size keeps at least 50% of its lines. The worst is
+  4,048 bytes (62.5%).
+* Runs of 2,048 lines at a pitch of 2^k lines, k from 0 to 19, keep every line
+  when they start at a multiple of 2^(k + 11) lines. From other starts a run
+  can keep less. Over 15 starts for each pitch, drawn from a fixed seed, the
+  worst keeps 85.0% (pitch 1).
+* 2,048 consecutive lines centred on line 2^n keep every line for n from 11 to
+  14 and from 21 to 31. For n from 15 to 20 the two halves of the run fall on
+  the same 1,024 way-0 entries, and the worst (n = 19) keeps 80.5%.
+* 2,048 lines at random addresses in 64 MiB keep a mean of 91.9% (32 lists).
 * Two-level grids of 2,048 distinct lines (``a`` lines ``2^i`` apart at each
   of ``b`` heads ``2^j`` apart, ``a`` from 16 to 128, ``a x b`` = 2,048, ``i``
-  and ``j`` from 0 to 20) keep a mean of 98%, and the worst (16 lines 2^8
-  apart at heads 2^14 apart) keeps 55%.
+  and ``j`` from 0 to 20, 1,028 grids, from line 0x100000), walked in an
+  order drawn from a fixed seed, keep a mean of 93.4%, and the worst keeps
+  about 43%.
+* Grids with heads or lines 2^21 to 2^27 lines apart (952 more grids below
+  line 2^32) are handled worse, because way 0 folds ``L[31:22]`` onto the index
+  bits where the low line bits also land. 104 of them keep less than 50%, and
+  the worst keeps 19.9%. An example is 128 consecutive lines at each of 16
+  heads 2^26 lines (4 GiB) apart.
+* The figures above are for lists of 2,048 lines, half the table. Packed lists
+  of 4,096 nodes fall below 50% at 29 of the 511 node sizes, and the worst
+  keeps 37.6%.
 
 An entry holds a valid bit, the tag of its way, ``succ0`` (the most recent
 successor), ``succ1`` with its own valid bit (the previous different
@@ -536,7 +553,9 @@ degree ``G`` from the engine's settings::
     push M into the history
 
 A line is allocated only when neither way holds it, so it sits in at most one
-way. The way replaced is the one trained longer ago, counted in training
+way. An access that left its intake FIFO while the engine was enabled makes
+its training write, steps ``T`` and enters the history even when the engine is
+disabled before the write. Only later accesses are discarded. The way replaced is the one trained longer ago, counted in training
 writes, and way 1 on a tie. Ages are taken modulo 256, so an entry untrained
 for 256 writes or more can look younger than it is. Only the way that is
 written changes.
@@ -545,7 +564,7 @@ A prediction changes neither a stamp nor ``T``, so a line that keeps
 predicting without training ages out. At distance 1 the training write of P
 starts from ``e0`` and ``e1`` as P's own prediction read them, with every
 training write to those two entries since then applied, P's own training write
-among them when P's entry is also the entry of the line before P, and with
+among them when it wrote ``e0`` or ``e1``, and with
 ``T`` as it is at the write. It therefore equals the table's current content,
 as at larger distances, where both entries of P are read again.
 
@@ -931,7 +950,8 @@ because ``y[25:0]`` depends only on them, and PCs
 whose hashes differ only in ``h[5:1]`` share patterns). A hit of that kind
 yields a wrong candidate and nothing else. The reduced way-1 index comes from
 low product bits, which mix less than the top ones, so 16 consecutive lines
-use only about 3 of its 32 entries; way 0 gives them 16.
+use only about 3 of its 32 entries. Way 0 gives them 16 entries when they stay
+inside one aligned block of 32 lines, and 8 at worst.
 
 The pollution filter of 256 bits fills much sooner than the full filter. At
 the reset clear interval it is nearly full before it is cleared, so the reset
@@ -1275,6 +1295,10 @@ Where requests meet
    * - Correlation prediction and training on one index
      - The access predicts first and trains after, and the next access sees
        the training write
+   * - Correlation training write and a disable of the engine
+     - An access that left while the engine was enabled makes its training
+       write, steps ``T`` and enters the history. Accesses that leave later
+       are discarded
    * - Flush while a table sweep runs
      - The sweep starts again in the flush cycle
 
