@@ -1458,6 +1458,12 @@ blockers and oldest-first issue, the hint register, the prefetch queue with its
 age limit and drops, and the flush in its six steps. Each op is one atomic
 step that follows the outcome tables.
 
+The model starts in one of two setups. With the engine attached, the L1 and
+the engine use three lines. With the prefetch port idle, the L1 uses four
+lines, because a dirty victim finds every write-back entry or data slot taken
+only when a line is in each way, one in an entry and one more is filled or
+installed.
+
 Data is kept per line as the latest value or an older one, and every
 write-back carries a value new to its line, which is enough to show a lost or
 stale write. Every read carries the set of values it may return: the line's
@@ -1499,7 +1505,7 @@ prefetch, MSHR, write-back entry, retry entry, hint or flush).
      - 2, 2, at most 3 requests outstanding together
      - 2, 256
    * - Lines
-     - 3, all in one set of one bank
+     - 3 with the engine, 4 without, all in one set of one bank
      - All
    * - Ways
      - 2
@@ -1514,7 +1520,7 @@ prefetch, MSHR, write-back entry, retry entry, hint or flush).
      - 1, 2, 1
      - 1, 7, 2
    * - Engine prefetches in flight
-     - 2, never two of one line
+     - 2, never two of one line, or no engine
      - Up to the engine's cap
 
 The model leaves out:
@@ -1578,6 +1584,16 @@ directed test of the L2 testbench.
        is evicted, then a read of ``X`` with the write ack held.
      - No memory read of ``X`` before the ack, and the read returns the
        written line.
+   * - ``l2_fill_waits_for_wb_entry``
+     - Dirty lines in every way of a set and every data slot held by a write
+       that the memory does not take, then a read miss in the set.
+     - The fill waits in the fill buffer and a second read of the line
+       retries on its MSHR. Once the memory takes the write, the fill
+       installs and answers the first read, and the second read hits.
+   * - ``l2_install_waits_for_wb_entry``
+     - As above, then a write-back miss of one more line.
+     - The install goes back to the retry queue and finishes once the memory
+       takes the write.
    * - ``l2_retry_wakes_on_fill``
      - Port 1 reads ``X`` and misses, port 0 writes back ``X`` and retries on
        the MSHR, and the read data arrives.
