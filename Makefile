@@ -63,7 +63,7 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test l2-model-test unit smoke-small top-tests
+test: model-test l2-model-test unit smoke-small l2-tests top-tests
 
 top-tests: sim-run
 
@@ -124,6 +124,7 @@ $(BUILD)/l2_unit/ram-asap7/sim $(BUILD)/l2_unit/ram-small-asap7/sim: $(BUILD)/l2
 	  --top-module apf_l2_ram_tb -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
 
 include dv/sim.mk
+include dv/l2/tb/l2_sim.mk
 
 # FORMAL
 FORMAL_PROOFS := issue feedback train burst
