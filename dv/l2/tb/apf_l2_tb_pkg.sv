@@ -54,7 +54,8 @@ package apf_l2_tb_pkg;
 
   // ADDRESS MAPPING
   function automatic line_t line_at(int unsigned bank, int unsigned set, longint unsigned tag);
-    return l2_line(LineW'(tag), LineW'(set), LineW'(bank), BankW, SetW);
+    return l2_line(LineW'(tag), LineW'(set % Cfg.SetsPerBank), LineW'(bank % Cfg.Banks), BankW,
+                   SetW);
   endfunction
 
   function automatic int unsigned bank_of(line_t line);
@@ -213,9 +214,8 @@ package apf_l2_tb_pkg;
       fresh_base = 64'h40_0000 + 64'(port) * 64'h10_0000;
     endfunction
 
-    // L1 side reset together with the L2
+    // L1 side reset together with the L2. What the test queued is sent after the reset.
     function void reset();
-      items.delete();
       outstanding.delete();
       gap_left = 0;
       valid_next = 0;
@@ -225,6 +225,11 @@ package apf_l2_tb_pkg;
 
     function bit idle();
       return items.size() == 0 && !valid_next && outstanding.size() == 0;
+    endfunction
+
+    function void clear();
+      items.delete();
+      gap_left = 0;
     endfunction
 
     function void read(line_t line, int unsigned offset = 0, bit large_page = 0);
@@ -580,11 +585,15 @@ package apf_l2_tb_pkg;
       this.rng = rng;
     endfunction
 
+    // What the test queued is sent after the reset
     function void engine_reset();
-      items.delete();
-      gap_left = 0;
       valid_next = 0;
       held = 0;
+    endfunction
+
+    function void clear();
+      items.delete();
+      gap_left = 0;
     endfunction
 
     function bit idle();

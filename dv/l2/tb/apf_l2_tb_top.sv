@@ -513,6 +513,33 @@ module apf_l2_tb_top;
     end
   endtask
 
+  // Until both ports have every response, whatever memory still holds
+  task automatic wait_responses(input longint timeout = 1_000_000);
+    longint start = cycle;
+    while (!upstream[0].idle() || !upstream[1].idle()) begin
+      @(negedge clk);
+      if (cycle - start > timeout) test_fail("the requests were not all answered");
+    end
+  endtask
+
+  task automatic wait_read_sent(input line_t line, input longint timeout = 100_000);
+    longint start = cycle;
+    while (!memory.read_waiting(line)) begin
+      @(negedge clk);
+      if (cycle - start > timeout) test_fail($sformatf("no memory read of line %h", line));
+    end
+  endtask
+
+  task automatic wait_taken(input int port, input longint after, output longint taken,
+                            input longint timeout = 100_000);
+    longint start = cycle;
+    while (req_taken_cycle[port] <= after) begin
+      @(negedge clk);
+      if (cycle - start > timeout) test_fail($sformatf("port %0d took no request", port));
+    end
+    taken = req_taken_cycle[port];
+  endtask
+
   // Until every port has been quiet for settle cycles
   task automatic wait_idle(input longint timeout = 1_000_000, input int settle = 64);
     longint start = cycle;
@@ -555,7 +582,7 @@ module apf_l2_tb_top;
                           input int port = 0);
     for (int index = 0; index < count; index++) begin
       upstream[port].read(set_line(bank, set, index));
-      wait_done();
+      wait_responses();
     end
   endtask
 
@@ -567,7 +594,7 @@ module apf_l2_tb_top;
       for (int other = 0; other < Cfg.Ways; other++)
         if (other != way && (other ^ way) >> level == 1) begin
           upstream[port].read(set_line(bank, set, other));
-          wait_done();
+          wait_responses();
         end
   endtask
 

@@ -1,0 +1,40 @@
+// L2-6: the engine alone is reset with prefetches in flight. Their fill dones are discarded, the
+// prefetch port waits for the drain, and demand traffic goes on.
+task automatic test_l2_engine_reset_drain();
+  logic [31:0] value;
+  longint taken_before;
+  line_t first = line_at(3, 99, 'h900);
+  random_setup(400, 64, 200, 600, 0, 10);
+  memory.read_latency_min = 200;
+  memory.read_latency_max = 300;
+  keep_log = 0;
+  for (int round = 0; round < 3; round++) begin
+    wait_cycles(rng.range(800, 1500));
+    if (prefetcher.held == 0) test_fail("no prefetch in flight at the engine reset");
+    taken_before = req_taken_of[0] + req_taken_of[1];
+
+    // a prefetch presented in the first cycle after the reset ends
+    @(negedge clk);
+    pf_rst_ni = 0;
+    prefetcher.random_on = 0;
+    prefetcher.clear();
+    wait_cycles(rng.range(0, 5));
+    prefetcher.prefetch(first + LineW'(round), FillL2, EngCorr);
+    engine_release_next = 1;
+    @(negedge clk);
+    pf_rst_ni = 1;
+    engine_release_next = 0;
+
+    // the drain outlasts the reset, because memory still holds the prefetches' reads
+    reg_read(RegStatus, value);
+    if (!(value & StatusDrain)) test_fail($sformatf("STATUS 0x%08h shows no drain", value));
+    while (prefetcher.valid_next) @(negedge clk);
+    if (req_taken_of[0] + req_taken_of[1] == taken_before)
+      test_fail("no request taken during the drain");
+    prefetcher.random_on = 1;
+  end
+  stop_random();
+  wait_done();
+  reg_read(CntDiscards, value);
+  if (value == 0) test_fail("no fill done was discarded");
+endtask
