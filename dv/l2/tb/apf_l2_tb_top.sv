@@ -258,11 +258,15 @@ module apf_l2_tb_top;
 
     for (int port = 0; port < NumPorts; port++)
       if (req_valid[port] && req_ready[port]) begin
-        // the driver's own check of the upstream rules
-        if (upstream[port].outstanding.exists(int'(req[port].id)))
-          test_fail($sformatf("port %0d: ID 0x%02h sent while outstanding", port, req[port].id));
-        if (upstream[port].line_blocked(req[port].op == ReqWriteBack ? ItemWriteBack : ItemRead,
-                                        req[port].addr[PaW-1:LineOffW]))
+        // upstream rules that the stimulus keeps
+        a_unique_id :
+        assert (!upstream[port].outstanding.exists(int'(req[port].id)))
+        else test_fail($sformatf("port %0d: ID 0x%02h sent while outstanding", port, req[port].id));
+        a_writeback_order :
+        assert (!upstream[port].line_blocked(
+            req[port].op == ReqWriteBack ? ItemWriteBack : ItemRead, req[port].addr[PaW-1:LineOffW]
+        ))
+        else
           test_fail($sformatf("port %0d: request of line %h breaks the write-back rule", port,
                               req[port].addr[PaW-1:LineOffW]));
         check_model(apf_l2_model_request(port, int'(req[port].op), 32'(req[port].id),
@@ -393,9 +397,13 @@ module apf_l2_tb_top;
                    prefetch_valid && !prefetch_ready |=> prefetch_valid && $stable(prefetch))
   else test_fail("prefetch dropped or changed before its transfer");
 
+  // A read's kind is the one its MSHR has when the request is taken, so a late merge may turn a
+  // waiting prefetch read into a demand read. Nothing else may change.
   assert property (@(posedge clk) disable iff (!rst_ni || !model_started)
                    mem_read_req_valid && !mem_read_req_ready |=>
-                   mem_read_req_valid && $stable(mem_read_req))
+                   mem_read_req_valid && $stable(mem_read_req.line) && $stable(mem_read_req.id) &&
+                   ($stable(mem_read_req.kind) ||
+                    $past(mem_read_req.kind) == MemPrefetch && mem_read_req.kind == MemDemand))
   else test_fail("memory read request dropped or changed before its transfer");
 
   assert property (@(posedge clk) disable iff (!rst_ni || !model_started)
@@ -472,7 +480,7 @@ module apf_l2_tb_top;
     pf_rst_ni = 0;
     psel = 0;
     penable = 0;
-    repeat (cycles - 1) @(negedge clk);
+    repeat (cycles) @(negedge clk);
     release_next = 1;
     @(negedge clk);
     rst_ni = 1;
@@ -501,7 +509,8 @@ module apf_l2_tb_top;
   endtask
 
   function automatic bit stimulus_idle();
-    return upstream[0].idle() && upstream[1].idle() && memory.idle() && prefetcher.idle();
+    return upstream[0].idle() && upstream[1].idle() && memory.idle() && prefetcher.idle() &&
+        prefetcher.held == 0;
   endfunction
 
   // Until every request has its response and memory has nothing in flight
@@ -538,6 +547,14 @@ module apf_l2_tb_top;
       if (cycle - start > timeout) test_fail($sformatf("port %0d took no request", port));
     end
     taken = req_taken_cycle[port];
+  endtask
+
+  task automatic wait_prefetches_held(input int count, input longint timeout = 100_000);
+    longint start = cycle;
+    while (prefetcher.held < count) begin
+      @(negedge clk);
+      if (cycle - start > timeout) test_fail($sformatf("fewer than %0d prefetches in flight", count));
+    end
   endtask
 
   // Until every port has been quiet for settle cycles
@@ -579,18 +596,19 @@ module apf_l2_tb_top;
 
   // Misses that fill the lines of one set, one at a time, so that line i takes way i
   task automatic fill_set(input int unsigned bank, input int unsigned set, input int count,
-                          input int port = 0);
-    for (int index = 0; index < count; index++) begin
+                          input int port = 0, input int first = 0);
+    for (int index = first; index < count; index++) begin
       upstream[port].read(set_line(bank, set, index));
       wait_responses();
     end
   endtask
 
-  // Reads of every way but one so that the tree points at the way left out. Ways farther from
-  // it in the tree are touched first.
+  // Reads of every way but one so that the tree points at the way left out. Its sibling is
+  // touched first and the far half of the set last, so that every node on its path was last
+  // turned away from the other side.
   task automatic make_victim(input int unsigned bank, input int unsigned set, input int way,
                              input int port = 0);
-    for (int level = $clog2(Cfg.Ways) - 1; level >= 0; level--)
+    for (int level = 0; level < $clog2(Cfg.Ways); level++)
       for (int other = 0; other < Cfg.Ways; other++)
         if (other != way && (other ^ way) >> level == 1) begin
           upstream[port].read(set_line(bank, set, other));

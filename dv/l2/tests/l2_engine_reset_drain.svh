@@ -10,7 +10,7 @@ task automatic test_l2_engine_reset_drain();
   keep_log = 0;
   for (int round = 0; round < 3; round++) begin
     wait_cycles(rng.range(800, 1500));
-    if (prefetcher.held == 0) test_fail("no prefetch in flight at the engine reset");
+    wait_prefetches_held(4);
     taken_before = req_taken_of[0] + req_taken_of[1];
 
     // a prefetch presented in the first cycle after the reset ends

@@ -16,11 +16,11 @@ task automatic test_l2_flush_waiting_wb();
   memory.hold_ack[line] = 1;
   upstream[0].write_back(line, first);
   wait_responses();
-  for (int index = 1; index <= Cfg.Ways; index++) begin
-    upstream[1].read(set_line(bank, set, index));
-    cached.push_back(set_line(bank, set, index));
-  end
+  fill_set(bank, set, Cfg.Ways, 1, 1);
+  make_victim(bank, set, 0, 1);
+  upstream[1].read(set_line(bank, set, Cfg.Ways));
   wait_responses();
+  for (int index = 1; index <= Cfg.Ways; index++) cached.push_back(set_line(bank, set, index));
   if (writes_of(line) != 1) test_fail($sformatf("line %h was not written back", line));
 
   // the port's write-back waits on the entry, and prefetches wait in their queues

@@ -14,5 +14,6 @@ task automatic test_l2_prefetch_age();
   wait_cycles(50);
   reg_read(CntAgeOuts, value);
   $display("prefetch age-outs %0d", value);
+  if (value == 0) test_fail("no prefetch reached the age limit behind the busy bank");
   reg_write(RegPfage, 16);
 endtask

@@ -5,8 +5,7 @@ task automatic prefetched_victim(input int unsigned bank, input int unsigned set
   prefetcher.prefetch(line, FillL2, EngSpatial);
   wait_done();
   wait_cycles(20);
-  for (int index = 1; index < Cfg.Ways; index++) upstream[index % 2].read(set_line(bank, set, index));
-  wait_done();
+  fill_set(bank, set, Cfg.Ways, 1, 1);
   make_victim(bank, set, 0);
 endtask
 
@@ -50,9 +49,7 @@ task automatic test_l2_wb_hit_prefetched();
   foreach (events[i])
     if (events[i].cycle >= since && events[i].line == line)
       test_fail($sformatf("event %s after a write-back hit", events[i].kind.name()));
-  for (int index = 1; index < Cfg.Ways; index++)
-    upstream[index % 2].read(set_line(1 % Cfg.Banks, 501, index));
-  wait_done();
+  fill_set(1 % Cfg.Banks, 501, Cfg.Ways, 1, 1);
   make_victim(1 % Cfg.Banks, 501, 0);
   upstream[1].read(other);
   wait_done();

@@ -14,7 +14,10 @@ task automatic random_setup(input int pool_lines, input int sets, input int writ
     upstream[port].rsp_throttle.set(stall_per_mille, 1, 20);
     upstream[port].random_on = 1;
   end
+  // prefetches mostly of lines that no request touches, so that they take MSHRs
   prefetcher.pool = pool;
+  for (int index = 0; index < 4 * pool_lines; index++)
+    prefetcher.pool.push_back(LineW'(64'h80_0000 + 64'(index)));
   prefetcher.prefetch_per_mille = prefetch_per_mille;
   prefetcher.random_on = prefetch_per_mille > 0;
   memory.error_per_mille = error_per_mille;
@@ -43,17 +46,17 @@ endtask
 
 // few sets, so lines are evicted, merged and retried all the time
 task automatic test_l2_random_conflict();
-  random_setup(8 * Cfg.Ways, 2, 300, 300, 0, 20);
+  random_setup(12 * Cfg.Ways, 2, 300, 300, 0, 20);
   random_run(20_000);
 endtask
 
 task automatic test_l2_random_errors();
-  random_setup(200, 8, 200, 300, 50, 20);
+  random_setup(300, 4, 200, 300, 50, 20);
   random_run(15_000);
 endtask
 
 // long stalls on every channel with backpressure
 task automatic test_l2_random_stall();
-  random_setup(300, 16, 250, 300, 10, 150);
+  random_setup(600, 8, 250, 300, 10, 150);
   random_run(20_000);
 endtask

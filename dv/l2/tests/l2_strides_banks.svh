@@ -11,8 +11,12 @@ task automatic test_l2_strides_banks();
     foreach (memory.reads_of_bank[bank]) earlier[bank] = memory.reads_of_bank[bank];
     for (int index = 0; index < 16 * Cfg.Banks; index++)
       upstream[index % 2].read(LineW'(base + 64'(strides[s]) * index));
-    for (int index = 0; index < 16 * Cfg.Banks; index++)
+    wait_done();
+    // after the reads and spaced, so that each finds a free MSHR under the prefetch limit
+    for (int index = 0; index < 16 * Cfg.Banks; index++) begin
       prefetcher.prefetch(LineW'(base + 64'h8_0000 + 64'(strides[s]) * index), FillL2, EngStride);
+      prefetcher.gap(30);
+    end
     wait_done();
     for (int bank = 0; bank < Cfg.Banks; bank++) begin
       longint reads = memory.reads_of_bank.exists(bank) ? memory.reads_of_bank[bank] : 0;
