@@ -207,6 +207,7 @@ package apf_l2_tb_pkg;
     longint error_count;
     bit keep_completions;
     completion_t completions[$];
+    line_data_t last_data[line_t];  // last read data returned for each line
 
     function new(int port, l2_rng rng);
       this.port = port;
@@ -323,6 +324,8 @@ package apf_l2_tb_pkg;
             done.latency = outstanding[rsp.id].first_valid - outstanding[rsp.id].taken;
             completions.push_back(done);
           end
+          if (outstanding[rsp.id].op == ReqRead && !rsp.error)
+            last_data[outstanding[rsp.id].line] = rsp.data;
           outstanding.delete(rsp.id);
         end
         response_count++;
@@ -575,6 +578,9 @@ package apf_l2_tb_pkg;
     line_t pool[$];
     int cap;  // most prefetches waiting for a fill done, 0 for no limit
 
+    // An engine never has two prefetches of one line in flight
+    int held_lines[line_t];
+
     // statistics
     int held;  // taken and no fill done yet
     longint taken_count;
@@ -589,6 +595,7 @@ package apf_l2_tb_pkg;
     function void engine_reset();
       valid_next = 0;
       held = 0;
+      held_lines.delete();
     endfunction
 
     function void clear();
@@ -618,9 +625,10 @@ package apf_l2_tb_pkg;
       items.push_back(item);
     endfunction
 
-    function void fill_done_seen();
+    function void fill_done_seen(line_t line);
       fill_dones++;
       if (held > 0) held--;
+      if (held_lines.exists(line)) held_lines.delete(line);
     endfunction
 
     function void tick(bit taken, bit in_reset);
@@ -632,15 +640,19 @@ package apf_l2_tb_pkg;
         valid_next = 0;
         taken_count++;
         held++;
+        held_lines[req_next.line] = 1;
       end
       if (valid_next) return;
       if (gap_left > 0) begin
         gap_left--;
         return;
       end
-      if (items.size() == 0 && random_on && pool.size() > 0 && rng.chance(prefetch_per_mille))
-        prefetch(pool[rng.range(0, pool.size() - 1)], rng.chance(llc_per_mille) ? FillLlc : FillL2,
-                 engine_e'(rng.range(0, 3)), ConfW'(rng.range(0, 3)));
+      if (items.size() == 0 && random_on && pool.size() > 0 && rng.chance(prefetch_per_mille)) begin
+        line_t line = pool[rng.range(0, pool.size() - 1)];
+        if (!held_lines.exists(line))
+          prefetch(line, rng.chance(llc_per_mille) ? FillLlc : FillL2, engine_e'(rng.range(0, 3)),
+                   ConfW'(rng.range(0, 3)));
+      end
       if (items.size() == 0) return;
       if (items[0].cycles > 0) begin
         gap_left = items[0].cycles - 1;
@@ -648,6 +660,7 @@ package apf_l2_tb_pkg;
         return;
       end
       if (cap > 0 && held >= cap) return;
+      if (held_lines.exists(items[0].line)) return;
       req_next.line = items[0].line;
       req_next.fill = items[0].fill;
       req_next.source = items[0].source;

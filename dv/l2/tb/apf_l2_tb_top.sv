@@ -240,7 +240,7 @@ module apf_l2_tb_top;
                   $sformatf("event %s line %h", feedback.kind.name(), feedback.line));
       events_of[feedback.kind]++;
       event_cycles++;
-      if (feedback.kind == FbFillDone) prefetcher.fill_done_seen();
+      if (feedback.kind == FbFillDone) prefetcher.fill_done_seen(feedback.line);
       if (keep_log)
         events.push_back('{cycle, feedback.kind, feedback.line, feedback.source,
                            feedback.victim_valid, feedback.victim_line});
@@ -643,6 +643,13 @@ module apf_l2_tb_top;
   function automatic void expect_count(string what, longint seen, longint expected);
     if (seen != expected)
       test_fail($sformatf("%s: expected %0d, seen %0d", what, expected, seen));
+  endfunction
+
+  function automatic void expect_data(int port, line_t line, line_data_t value, string what);
+    if (!upstream[port].last_data.exists(line))
+      test_fail($sformatf("%s: no read data of line %h on port %0d", what, line, port));
+    else if (upstream[port].last_data[line] != value)
+      test_fail($sformatf("%s: port %0d read other data for line %h", what, port, line));
   endfunction
 
   function automatic void figure(string text);

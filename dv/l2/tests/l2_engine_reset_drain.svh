@@ -4,6 +4,32 @@ task automatic test_l2_engine_reset_drain();
   logic [31:0] value;
   longint taken_before;
   line_t first = line_at(3, 99, 'h900);
+  line_t single = line_at(0, 77, 'h1600);
+
+  // one prefetch misses, the engine is reset, then its fill installs the line marked
+  wait_sweep();
+  memory.hold_read[single] = 1;
+  prefetcher.prefetch(single, FillL2, EngSpatial);
+  wait_read_sent(single);
+  reset_engine(3);
+  reg_read(RegStatus, value);
+  if (!(value & StatusDrain)) test_fail($sformatf("STATUS 0x%08h shows no drain", value));
+  memory.release_read(single);
+  wait_done();
+  wait_cycles(30);
+  reg_read(RegStatus, value);
+  if (value != 0) test_fail($sformatf("STATUS 0x%08h after the drain", value));
+  expect_count("fill dones of the prefetch taken before the engine reset",
+               count_events(FbFillDone, single), 0);
+  reg_read(CntDiscards, value);
+  expect_count("discarded fill dones", value, 1);
+  upstream[0].read(single);
+  wait_done();
+  wait_cycles(20);
+  expect_count("first uses of the line", count_events(FbFirstUse, single), 1);
+  expect_count("prefetch hits observed on the line", count_observations(AccPfHit, single), 1);
+
+  // then in mid-traffic
   random_setup(400, 64, 200, 600, 0, 10);
   memory.read_latency_min = 200;
   memory.read_latency_max = 300;

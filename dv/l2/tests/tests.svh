@@ -19,6 +19,7 @@
 `include "l2_strides_banks.svh"
 `include "l2_prefetch_marks.svh"
 `include "l2_prefetch_age.svh"
+`include "l2_model_cases.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -46,6 +47,13 @@ task automatic run_test(input string name);
     "l2_two_hits": test_l2_two_hits();
     "l2_misses_in_flight": test_l2_misses_in_flight();
     "l2_prefetch_age": test_l2_prefetch_age();
+    "l2_flush_waiting_install": test_l2_flush_waiting_install();
+    "l2_flush_waits_for_acks": test_l2_flush_waits_for_acks();
+    "l2_walk_one_data_slot": test_l2_walk_one_data_slot();
+    "l2_writeback_meets_mshr": test_l2_writeback_meets_mshr();
+    "l2_read_meets_wb_entry": test_l2_read_meets_wb_entry();
+    "l2_retry_wakes_on_fill": test_l2_retry_wakes_on_fill();
+    "l2_prefetch_error_fill": test_l2_prefetch_error_fill();
     "l2_random": test_l2_random();
     "l2_random_conflict": test_l2_random_conflict();
     "l2_random_errors": test_l2_random_errors();
