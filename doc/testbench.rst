@@ -964,3 +964,286 @@ minutes and the five unit and one top-level builds about 15 minutes at
 Note that the stale-feedback points do not track which entry produced a line.
 They show that feedback arrives after the engine's table has moved on, which
 is the case the design must not depend on.
+
+L2 testbench
+------------
+
+The L2 companion has its own testbench, ``apf_l2_tb_top`` in ``dv/l2/tb``. It
+puts ``apf_l2_top`` of the full build, with every type parameter at its
+default, between two upstream drivers, a memory model, a prefetch driver and
+an APB driver, and hands every handshake to the L2 reference model
+(``dv/l2/model``) over DPI-C. The model decides whether data, ordering,
+events, observations, counters and ``STATUS`` are allowed, so a test body
+only drives traffic and adds the checks that are particular to its case. Each
+simulation runs one test chosen with ``+TEST=name``, like the engine's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/l2/tb/apf_l2_tb_top.sv``
+     - Top module, monitors and scoreboard, contract assertions, APB driver,
+       resets, test API, main sequence
+   * - ``dv/l2/tb/apf_l2_tb_pkg.sv``
+     - Register map mirror, address helpers, random generator, upstream
+       driver, memory model and prefetch driver classes
+   * - ``dv/l2/tb/l2_sim.mk``
+     - Build and run targets, included by the ``Makefile``
+   * - ``dv/l2/tests/*.svh``
+     - Test bodies, dispatched from ``tests.svh``
+   * - ``dv/l2/tests/list.txt``, ``known_failing.txt``
+     - Regression list and the tests that fail for a known reason
+
+Stimulus
+~~~~~~~~
+
+Every driver is a class that the top steps at each rising edge, after the
+scoreboard has seen the cycle. Its outputs for the next cycle are driven with
+nonblocking assignments, and the payload of an idle channel is random, so
+that the L2 cannot depend on it.
+
+The upstream driver of each port sends the reads and write-backs that a test
+queues, in order, or random ones over a pool of lines. It picks a free ID and
+holds the head back while it would break the upstream contract (a request of a
+line with the port's own write-back of it outstanding, or a write-back of a
+line with the port's own read of it outstanding). Response backpressure comes
+from a throttle that drops ``rsp_ready_i`` for single cycles or for
+stretches, and a test can hold it low.
+
+The memory model keeps an image of every line written and takes the initial
+value of the others from the reference model, so both agree. It applies a
+write when it takes it. Each read comes back after a random latency, in any
+order among the reads that are due, with an error at a set rate or for a line
+that the test names, and its data is the image at the time it is sent. Write
+acks come back after their own latency, one a cycle. The read request, write
+request and read data channels each have a throttle, and a test can hold the
+read data or the write ack of a line until it releases it. A hint gets no read
+data.
+
+The prefetch driver is the engine's issue port. It holds valid and the request
+until the transfer, drops valid while ``pf_rst_ni`` is low and forgets its
+prefetches then, and never has two prefetches of one line waiting for a fill
+done, as the engine's in-flight table ensures. A cap limits the prefetches
+waiting for their fill done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+   * - ``upstream[p].request_per_mille``, ``writeback_per_mille``,
+       ``fresh_per_mille``, ``pool``, ``random_on``
+     - 500, 200, 100, empty, off
+   * - ``upstream[p].rsp_throttle``
+     - always ready
+   * - ``memory.read_latency_min``, ``read_latency_max``
+     - 20, 80 cycles
+   * - ``memory.ack_latency_min``, ``ack_latency_max``
+     - 10, 60 cycles
+   * - ``memory.error_per_mille``, ``error_line``
+     - 0, none
+   * - ``memory.read_req_throttle``, ``write_req_throttle``,
+       ``data_throttle``, ``ack_throttle``
+     - never low
+   * - ``memory.hold_read``, ``hold_ack``
+     - none
+   * - ``prefetcher.prefetch_per_mille``, ``llc_per_mille``, ``pool``,
+       ``cap``
+     - 300, 100, empty, none
+
+Checks
+~~~~~~
+
+At every rising edge outside reset the scoreboard calls the model for the
+handshakes of the cycle that ends, in the order of the model's header: the
+engine reset, the APB access phase, the responses, the write ack, the read
+data, the memory requests, the feedback event, the training lanes and the
+requests, then the prefetch, the level of ``prefetch_ready_o`` and the end of
+the cycle. A test fails at the first of:
+
+* a non-zero return of any model call, with the model's message;
+* a valid or ready output, ``PREADY``, a training lane or the feedback event
+  high at a rising edge during reset;
+* an X on a valid or ready output, or on the payload of a valid output;
+* a request, prefetch or read data of the stimulus, or a response, memory
+  read request or memory write request of the L2, that drops or changes before
+  its transfer (the kind of a waiting memory read may change from prefetch to
+  demand, see below);
+* training lane 1 valid without lane 0;
+* an upstream request with an ID still outstanding on its port or a line that
+  breaks the write-back rule (the driver's own assertions);
+* the cycle watchdog (2,000,000 cycles, ``+watchdog=``), or no transfer on any
+  port for 20,000 cycles while requests, memory transfers or prefetches are
+  outstanding (``+stall=``);
+* a check of the test body.
+
+At the end of every test the environment stops the random traffic, releases
+every hold, waits until every port has been quiet for 64 cycles, checks that
+``STATUS`` reads zero, reads every counter (each read is checked by the model)
+and runs the model's final check.
+
+The specification asks both that a sender holds its payload until the transfer
+and that a memory read carries the kind its MSHR has when the request is taken.
+A late merge into a prefetch MSHR whose read waits at the channel meets both
+only when the kind is allowed to change, so the stability assertion of the
+read request channel accepts a change from prefetch to demand and nothing else.
+
+Resets
+~~~~~~
+
+``reset_l2(cycles)`` asserts ``rst_ni`` and ``pf_rst_ni`` together between
+two edges and releases them at a falling edge, so that at least one rising edge
+sees them low. The upstream drivers, the memory model and the prefetch driver
+are reset with the L2 at every such edge, and the memory keeps its image.
+``reset_engine(cycles)`` does the same with ``pf_rst_ni`` alone. Whatever a
+test queues while a reset is asserted is presented in the first cycle after
+it, which is how the first-cycle tests reach that cycle. The model is reset in
+every cycle in which ``rst_ni`` is low.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``l2_smoke``
+     - ``ID``, ``HWCFG``, a miss, a hit on the other port, a write-back hit
+       and a read of the new data
+   * - ``l2_registers``
+     - Every register during and after the sweep, unaligned and unmapped
+       addresses, read-only writes, strobes, range ends, reserved bits,
+       prefetch enable clear
+   * - ``l2_first_cycle``
+     - Requests and a prefetch presented in sweep cycle 0 are taken in cycle
+       ``SetsPerBank``, an APB read in cycle 0 completes without a wait
+       state, and after an engine reset with nothing in flight a prefetch and
+       both ports are taken in its first cycle
+   * - ``l2_same_line_reads`` (L2-1)
+     - Reads of one line from both ports 0 to 6 cycles apart and up to
+       ``2 x Targets + 2`` reads from one or both ports, in every bank, with
+       one memory read each
+   * - ``l2_wb_hit_then_fill`` (L2-2)
+     - A write-back hit on the set's victim with a fill or an install of the
+       set released from 3 cycles before to 8 after it, then every written
+       line read back and flushed to memory intact
+   * - ``l2_read_meets_fill`` (L2-3)
+     - A read of a line whose fill is released from 6 cycles after to 10
+       cycles before the read, for a prefetch and a demand MSHR, with one
+       memory read and, for the prefetch, one late merge or first use
+   * - ``l2_flush_waiting_wb`` (L2-4)
+     - A dirty line in a write-back entry with its ack held, a port's
+       write-back of it waiting, and queued prefetches when the flush starts.
+       Memory holds the port's data, and every line is read from memory again
+   * - ``l2_late_merge_cap1`` (L2-5)
+     - 24 prefetches, one in flight at a time, each late-merged by a read,
+       each with one fill done, and a later hit without first use
+   * - ``l2_demand_fill_error`` (L2-5)
+     - Error fills of a demand MSHR with every target, of a prefetch, and of
+       a late-merged prefetch: error responses, fill dones only where owed,
+       nothing installed
+   * - ``l2_reset_mid_traffic`` (L2-6)
+     - Random traffic with prefetches in flight, two L2 resets with the
+       neighbors, and every port taking transfers again after the sweep
+   * - ``l2_engine_reset_drain`` (L2-6)
+     - A prefetch that misses, an engine reset and its fill: no fill done,
+       one discard counted, the line marked. Then three engine resets in
+       random traffic with the drain shown in ``STATUS``, requests taken
+       during it, and a prefetch presented in the first cycle after the reset
+   * - ``l2_retry_throughput`` (L2-7)
+     - Two read hits a cycle to different banks with ``RetryWaiting`` reads
+       waiting in every bank's retry queue on a full MSHR
+   * - ``l2_fill_targets_stalled`` (L2-7)
+     - A fill with every target while both response ports are held and 32 hits
+       of its bank queue behind it, then with one port held and one throttled
+   * - ``l2_event_rate`` (L2-8)
+     - 4,000 prefetches at the port's full rate over every bank with reads
+       that use them and hits beside them. No event is lost, and the rates
+       are printed
+   * - ``l2_dirty_sweep`` (L2-9)
+     - A read and write-back of 1.25 times the capacity against a 200-cycle
+       memory, misses in flight sampled while dirty victims are written
+   * - ``l2_install_slot`` (L2-10)
+     - Installs back to back into one set and neighbouring sets between read
+       hits, more than a set holds, every installed line read back
+   * - ``l2_strides_banks`` (L2-11)
+     - Reads and spaced prefetches at strides of 4, 8, 16, 512 and 1,024
+       lines, with the banks that each stride reaches
+   * - ``l2_wb_miss_evicts_prefetch`` (L2-12)
+     - An install over an unused prefetched victim reports evicted unused,
+       and the new line hits unmarked
+   * - ``l2_wb_hit_prefetched`` (L2-13)
+     - A write-back hit on a prefetched line reports nothing, and its
+       eviction reports evicted unused and writes the data back
+   * - ``l2_flush_mid_traffic``
+     - Two flushes in random traffic, each at least a whole walk long
+   * - ``l2_flush_waiting_install``, ``l2_flush_waits_for_acks``,
+       ``l2_walk_one_data_slot``, ``l2_writeback_meets_mshr``,
+       ``l2_read_meets_wb_entry``, ``l2_retry_wakes_on_fill``,
+       ``l2_prefetch_error_fill``
+     - The sequences of the specification's model-checked rules, with the
+       outcomes listed there
+   * - ``l2_hit_latency``, ``l2_two_hits``, ``l2_misses_in_flight``
+     - The figures below
+   * - ``l2_prefetch_age``
+     - Prefetches behind a bank that both ports keep busy reach an age limit
+       of one tick and are dropped with fill dones
+   * - ``l2_random``, ``l2_random_conflict``, ``l2_random_errors``,
+       ``l2_random_stall``
+     - Random traffic on every port for 15,000 to 20,000 cycles, over all
+       sets, over two sets a bank, with memory errors, and with long stalls
+       on every channel that has backpressure (``+cycles=`` changes the
+       length)
+
+The system cases of L2-8 and L2-11 need ``apf_top`` attached, which this
+testbench does not do, so ``l2_event_rate`` and ``l2_strides_banks`` check
+the L2's side of them only. ``l2_walk_one_data_slot`` asks for the reduced
+build, and on the full build it uses ``WbDataSlots + 1`` dirty lines of one
+set. Only the full build is run.
+
+Figures
+~~~~~~~
+
+Each figure test prints a line starting with ``figure:`` and fails when the
+specification's target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Test
+   * - Read hit latency, request transfer to valid response, hits that meet
+       no other op
+     - at most 8 cycles
+     - ``l2_hit_latency``
+   * - Read hits taken a cycle, port 0 to one bank and port 1 to another
+     - 2
+     - ``l2_two_hits``
+   * - The same with four retry entries waiting in each bank
+     - 2
+     - ``l2_retry_throughput``
+   * - Memory reads outstanding at once
+     - 64
+     - ``l2_misses_in_flight``
+   * - Memory reads outstanding during a dirty sweep
+     - 64 at most
+     - ``l2_dirty_sweep``
+
+None of them has been measured on the L2's RTL yet.
+
+Running
+~~~~~~~
+
+``make l2-sim-build`` builds ``build/l2_sim/obj/Vapf_l2_tb_top`` from
+``rtl/apf_l2.f`` with ``--x-initial unique``, and the reference model is
+compiled by gcc as C11 into a library, as for the engine. ``L2_SIM_EXTRA``
+adds sources to the build. ``make l2-tests`` runs every line of
+``dv/l2/tests/list.txt`` through ``dv/tb/run_tests.py`` with
+``+verilator+rand+reset+2`` and the line's seed, ends with the line ``N
+passed, M failed``, and fails on a failure that ``known_failing.txt`` does not
+list. ``make test`` depends on it. ``make l2-test TESTS="l2_smoke l2_random"``
+runs the named tests only, and ``+port_log`` prints every transfer, event,
+observation and APB access with its cycle.
