@@ -1201,7 +1201,13 @@ The system cases of L2-8 and L2-11 need ``apf_top`` attached, which this
 testbench does not do, so ``l2_event_rate`` and ``l2_strides_banks`` check
 the L2's side of them only. ``l2_walk_one_data_slot`` asks for the reduced
 build, and on the full build it uses ``WbDataSlots + 1`` dirty lines of one
-set. Only the full build is run.
+set, while the reduced list runs it as specified.
+
+``make l2-tests-small`` builds the same testbench with ``APF_SMALL`` for the
+design, the testbench and the model into ``build/l2_sim_small`` and runs
+``dv/l2/tests/list_small.txt`` against ``known_failing_small.txt``. The list
+leaves out the figure tests, whose targets are those of the full build, and
+``l2_event_rate`` and ``l2_dirty_sweep``. It runs outside ``make test``.
 
 Figures
 ~~~~~~~

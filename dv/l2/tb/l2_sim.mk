@@ -49,3 +49,20 @@ l2-test: $(L2_SIM_BIN)
 	  failed = 1 } exit failed }' $(L2_LIST) > $(L2_SIM_DIR)/list_selected.txt
 	python3 dv/tb/run_tests.py --sim $(L2_SIM_BIN) --list $(L2_SIM_DIR)/list_selected.txt \
 	  --known $(L2_KNOWN) --logs $(L2_SIM_DIR)/logs --jobs $(JOBS)
+
+# REDUCED BUILD
+# The same testbench with APF_SMALL for the design, the testbench and the model, on its own list
+L2_SMALL_DIR := $(BUILD)/l2_sim_small
+L2_SMALL_LIST := dv/l2/tests/list_small.txt
+L2_SMALL_KNOWN := dv/l2/tests/known_failing_small.txt
+
+.PHONY: l2-sim-small-build l2-tests-small
+
+l2-sim-small-build:
+	$(MAKE) --no-print-directory l2-sim-build L2_SIM_DIR=$(L2_SMALL_DIR) \
+	  L2_SIM_DEFINES=+define+APF_SMALL L2_SIM_CFLAGS=-DAPF_SMALL
+
+l2-tests-small: l2-sim-small-build
+	test -f $(L2_SMALL_LIST) && test -f $(L2_SMALL_KNOWN)
+	python3 dv/tb/run_tests.py --sim $(L2_SMALL_DIR)/obj/Vapf_l2_tb_top --list $(L2_SMALL_LIST) \
+	  --known $(L2_SMALL_KNOWN) --logs $(L2_SMALL_DIR)/logs --jobs $(JOBS)

@@ -8,7 +8,7 @@ task automatic test_l2_late_merge_cap1();
   wait_sweep();
 
   for (int index = 0; index < 24; index++) begin
-    line_t line = line_at(index, 60 + index, 'h600);
+    line_t line = line_at(index, 60 + index, 'h600 + index);
     longint since = cycle;
     memory.hold_read[line] = 1;
     prefetcher.prefetch(line, FillL2, engine_e'(index % 4));

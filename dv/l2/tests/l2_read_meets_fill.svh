@@ -8,7 +8,7 @@ task automatic test_l2_read_meets_fill();
 
   for (int demand = 0; demand < 2; demand++) begin
     for (int delta = -6; delta <= 10; delta++) begin
-      line_t line = line_at((delta + 6) % Cfg.Banks, 40 + delta, 'h400 + demand);
+      line_t line = line_at((delta + 6) % Cfg.Banks, 40 + delta, 'h400 + 32 * demand + delta + 6);
       since = cycle;
       memory.hold_read[line] = 1;
       if (demand) upstream[1].read(line);

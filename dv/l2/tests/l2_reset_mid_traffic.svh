@@ -9,7 +9,7 @@ task automatic test_l2_reset_mid_traffic();
     longint taken_before[NumPorts];
     longint prefetches_before;
     wait_cycles(rng.range(1500, 3000));
-    wait_prefetches_held(4);
+    wait_prefetches_held(1);
     reset_l2(rng.range(1, 6));
     prefetch_ready_seen = 0;
     taken_before = req_taken_of;

@@ -2,7 +2,7 @@
 // in two banks and a stride of 1,024 lines in one, as the bank fold gives
 task automatic test_l2_strides_banks();
   int strides[5] = '{4, 8, 16, 512, 1024};
-  int banks_used[5] = '{Cfg.Banks, Cfg.Banks, Cfg.Banks, Cfg.Banks > 2 ? 2 : 1, 1};
+  int banks_used[5] = '{Cfg.Banks, Cfg.Banks, Cfg.Banks, 2, 1};
   wait_sweep();
   foreach (strides[s]) begin
     longint earlier[int];
