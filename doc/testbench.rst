@@ -1183,8 +1183,16 @@ Tests
        ``l2_walk_one_data_slot``, ``l2_writeback_meets_mshr``,
        ``l2_read_meets_wb_entry``, ``l2_retry_wakes_on_fill``,
        ``l2_prefetch_error_fill``
-     - The sequences of the specification's model-checked rules, with the
+     - The sequences of the specification's message model, with the
        outcomes listed there
+   * - ``l2_wb_meets_fill``
+     - A write-back of a line taken 0 to 10 cycles after the read data of its
+       prefetch MSHR, then a read of the written value
+   * - ``l2_install_spacing``
+     - Write-back misses of two lines of an empty set from both ports and the
+       fill of a prefetch of a third, released from 2 cycles before to 8
+       after them, then all three read back (with two ways, in the reduced
+       list, one install evicts the other's dirty line)
    * - ``l2_hit_latency``, ``l2_two_hits``, ``l2_misses_in_flight``
      - The figures below
    * - ``l2_prefetch_age``

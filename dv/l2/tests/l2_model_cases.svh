@@ -163,3 +163,70 @@ task automatic test_l2_prefetch_error_fill();
                  count_observations(AccMiss, line, since), 1);
   end
 endtask
+
+// The pipeline model's cases
+
+// A write-back of X is taken just after the fill of X's prefetch MSHR issues, for a range of
+// cycles after the read data. It retries on the filling MSHR and hits after the fill.
+task automatic test_l2_wb_meets_fill();
+  wait_sweep();
+  for (int delta = 0; delta <= 10; delta++) begin
+    line_t line = line_at(delta, 70 + delta, 'h1700 + delta);
+    line_data_t written = rng.data();
+    longint start;
+    memory.read_latency_min = 1;
+    memory.read_latency_max = 1;
+    memory.hold_read[line] = 1;
+    prefetcher.prefetch(line, FillL2, EngStream);
+    wait_read_sent(line);
+    wait_cycles(5);
+    memory.release_read(line);
+    start = cycle;
+    while (memory.read_waiting(line)) begin
+      @(negedge clk);
+      if (cycle - start > 1000) test_fail($sformatf("read data of line %h not taken", line));
+    end
+    upstream[delta % 2].gap(delta);
+    upstream[delta % 2].write_back(line, written);
+    wait_done();
+    upstream[1 - delta % 2].read(line);
+    wait_done();
+    expect_count($sformatf("memory reads of line %h", line), reads_of(line), 1);
+    expect_data(1 - delta % 2, line, written, "read after the write-back");
+  end
+endtask
+
+// Write-back misses of X0 and X2 from both ports wait as installs while the fill of a prefetch of
+// X1 in the same empty set arrives, over a range of cycles. With two ways X2 evicts X0, whose
+// data must be written back whole.
+task automatic test_l2_install_spacing();
+  wait_sweep();
+  for (int delta = -2; delta <= 8; delta++) begin
+    int unsigned bank = (delta + 2) % Cfg.Banks;
+    int unsigned set = 80 + delta;
+    line_t lines[3];
+    line_data_t values[3];
+    for (int index = 0; index < 3; index++) lines[index] = set_line(bank, set, index);
+    values[0] = rng.data();
+    values[1] = initial_line(lines[1]);
+    values[2] = rng.data();
+    memory.hold_read[lines[1]] = 1;
+    prefetcher.prefetch(lines[1], FillL2, EngCorr);
+    wait_read_sent(lines[1]);
+    if (delta < 0) begin
+      memory.release_read(lines[1]);
+      wait_cycles(-delta);
+    end
+    upstream[0].write_back(lines[0], values[0]);
+    upstream[1].write_back(lines[2], values[2]);
+    if (delta >= 0) begin
+      wait_cycles(delta);
+      memory.release_read(lines[1]);
+    end
+    wait_done();
+    for (int index = 0; index < 3; index++) upstream[index % 2].read(lines[index]);
+    wait_done();
+    for (int index = 0; index < 3; index++)
+      expect_data(index % 2, lines[index], values[index], $sformatf("read of line %0d", index));
+  end
+endtask

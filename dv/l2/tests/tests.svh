@@ -54,6 +54,8 @@ task automatic run_test(input string name);
     "l2_read_meets_wb_entry": test_l2_read_meets_wb_entry();
     "l2_retry_wakes_on_fill": test_l2_retry_wakes_on_fill();
     "l2_prefetch_error_fill": test_l2_prefetch_error_fill();
+    "l2_wb_meets_fill": test_l2_wb_meets_fill();
+    "l2_install_spacing": test_l2_install_spacing();
     "l2_random": test_l2_random();
     "l2_random_conflict": test_l2_random_conflict();
     "l2_random_errors": test_l2_random_errors();
