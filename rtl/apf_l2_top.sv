@@ -93,6 +93,11 @@ module apf_l2_top
     $error("apf_l2_top needs a power of two of two or more banks");
   end
 
+  // Each bank discards at most one fill done a cycle and the event merge one more
+  if (Banks + 1 >= (1 << IncW)) begin : g_bad_increment
+    $error("apf_l2_top needs the discarded fill dones of one cycle to fit one increment");
+  end
+
   // SETTINGS AND STATUS
   logic prefetch_enable;
   logic [PrefetchLimitW-1:0] prefetch_limit;
@@ -442,17 +447,18 @@ module apf_l2_top
   assign walk = flush_state_q == FlushWalk;
 
   // COUNTERS
-  // Dropped prefetches and discarded fill dones can come several to a bank in one cycle at an
-  // engine reset, more than one increment holds. The excess waits in a backlog that drains
-  // within a few cycles.
+  // At an engine reset the prefetch queues can remove more prefetches in one cycle than an
+  // increment holds. The excess of the dropped-prefetches counter waits in a backlog and is
+  // added over the next few cycles.
   localparam int unsigned SumW = BacklogW + 1;
   localparam logic [SumW-1:0] MaxIncrement = SumW'((1 << IncW) - 1);
 
   logic [NumCounters-1:0][IncW-1:0] increment;
-  logic [SumW-1:0] dropped_now, discarded_now;
-  logic [SumW-1:0] dropped_total, discarded_total;
-  logic [BacklogW-1:0] dropped_backlog_q, discarded_backlog_q;
-  logic [IncW-1:0] dropped_increment, discarded_increment;
+  logic [SumW-1:0] dropped_now;
+  logic [SumW-1:0] dropped_total;
+  logic [BacklogW-1:0] dropped_backlog_q;
+  logic [IncW-1:0] dropped_increment;
+  logic [IncW-1:0] discarded_increment;
 
   function automatic logic [IncW-1:0] count_ports(
       input logic [NumPorts-1:0] taken, input ReqT [NumPorts-1:0] request, input req_op_e op);
@@ -465,28 +471,23 @@ module apf_l2_top
   endfunction
 
   always_comb begin
-    dropped_now   = '0;
-    discarded_now = SumW'(event_discard);
+    dropped_now = '0;
+    discarded_increment = IncW'(event_discard);
     for (int b = 0; b < Banks; b++) begin
-      dropped_now   = dropped_now + SumW'(bank_count[b].prefetch_drop) + SumW'(bank_removed[b]);
-      discarded_now = discarded_now + SumW'(bank_count[b].discarded_fill_done);
+      dropped_now = dropped_now + SumW'(bank_count[b].prefetch_drop) + SumW'(bank_removed[b]);
+      discarded_increment = discarded_increment + IncW'(bank_count[b].discarded_fill_done);
     end
   end
 
   assign dropped_total = dropped_now + SumW'(dropped_backlog_q);
-  assign discarded_total = discarded_now + SumW'(discarded_backlog_q);
   assign dropped_increment = (dropped_total > MaxIncrement) ? IncW'(MaxIncrement) :
                              IncW'(dropped_total);
-  assign discarded_increment = (discarded_total > MaxIncrement) ? IncW'(MaxIncrement) :
-                               IncW'(discarded_total);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dropped_backlog_q   <= '0;
-      discarded_backlog_q <= '0;
+      dropped_backlog_q <= '0;
     end else begin
-      dropped_backlog_q   <= BacklogW'(dropped_total - SumW'(dropped_increment));
-      discarded_backlog_q <= BacklogW'(discarded_total - SumW'(discarded_increment));
+      dropped_backlog_q <= BacklogW'(dropped_total - SumW'(dropped_increment));
     end
   end
 
@@ -572,9 +573,7 @@ module apf_l2_top
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk |-> requests_empty);
 
   a_backlog_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dropped_total < SumW'(1 << BacklogW) &&
-                   discarded_total < SumW'(1 << BacklogW));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_total < SumW'(1 << BacklogW));
 `endif
 
 endmodule
