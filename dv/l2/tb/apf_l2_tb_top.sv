@@ -346,7 +346,10 @@ module apf_l2_tb_top;
         scoreboard_cycle();
         if (any_transfer()) last_transfer = cycle;
         else if (work_out() && cycle - last_transfer > stall_cycles)
-          test_fail($sformatf("no transfer for %0d cycles with work outstanding", stall_cycles));
+          test_fail($sformatf(
+              "no transfer for %0d cycles with %0d and %0d requests, %0d memory reads, %0d write acks and %0d prefetches outstanding",
+              stall_cycles, upstream[0].outstanding.size(), upstream[1].outstanding.size(),
+              memory.reads_out, memory.acks.size(), prefetcher.held));
 
         for (int port = 0; port < NumPorts; port++) begin
           upstream[port].tick(cycle, req_valid[port] && req_ready[port], rsp_valid[port],
