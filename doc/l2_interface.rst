@@ -583,7 +583,11 @@ An install is not eligible in a cycle in which an install of the same set is
 in R or C, so two installs of one set issue at least four slots apart. A
 later install can then read its victim's data only after every earlier
 install of the set has written its own, also when the replacement bits point
-back at a way that was just installed, which happens with two ways.
+back at a way that was just installed, which happens with two ways. The
+spacing also keeps two write-back installs of one line from both ports from
+finding each other's in-pipeline mark and waiting for each other for ever,
+because the older one's Compare then comes before the younger one issues. A
+fill with an error is not an install and is not held back.
 
 Visibility
 ~~~~~~~~~~
@@ -642,7 +646,8 @@ same row. A write-back hit writes at its own D edge, which is earlier than the
 D edge of every younger op. An install writes at ``t + 6``, and every op to
 its line that issues before ``t + 4`` meets the filling MSHR or the install's
 retry entry, which the install frees at the edge that ends its F
-(``t + 5``).
+(``t + 5``). The next install of the set issues at ``t + 4`` or later, so its
+victim read at ``t + 7`` or later comes after that write.
 
 Reservations
 ~~~~~~~~~~~~
@@ -834,11 +839,14 @@ Fill of MSHR ``m`` (read data for line ``X``):
      - Does
    * - With error
      - Install nothing. Every read target gets a response with ``error``
-       set. Fill done without victim if ``m`` owes one. Free ``m``.
+       set. Fill done without victim if ``m`` owes one. Free ``m``. A
+       prefetch whose fill has an error reports no first use or evicted
+       unused later.
    * - Without error, the victim valid and dirty, and no free write-back
        entry or no free data slot
      - Wait in the fill buffer, eligible again once a write-back entry and a
-       data slot are free. ``m`` stays filling.
+       data slot are free. ``m`` stays filling. The fill chooses its victim
+       again when it issues again.
    * - Without error
      - Evict the victim (below). Write the tag, the source, the data and
        the state (valid, clean, marked when ``m`` is a prefetch MSHR, way
@@ -951,8 +959,9 @@ its debt. A demand MSHR owes none, so a demand fill, with or without an error,
 sends no fill done. After an engine reset the debt is discarded instead of
 sent (see Resets).
 
-Each MSHR sends one memory read, with its ID and with the kind it has when the
-request is taken (0 demand, 1 prefetch). The order of the reads of different
+Which free MSHR, write-back entry or data slot an op takes is free. Each MSHR
+sends one memory read, with its ID and with the kind it has when the request
+is taken (0 demand, 1 prefetch). The order of the reads of different
 MSHRs and banks is free. The MSHR is marked filling when its fill issues, and
 from then on a read or write-back of the line retries. It is freed at the
 edge that ends the fill's F, and the freed MSHR is seen from the next cycle.
