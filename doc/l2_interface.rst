@@ -1623,10 +1623,6 @@ Where the specification left a choice, the model takes these:
 
 * The engine never has two prefetches of one line in flight, as its
   in-flight table ensures, and a fill done is matched to its prefetch by line.
-* A fill with an error ends a prefetch's mark without a use event, so that
-  prefetch reports none of the three.
-* A fill that waited for a write-back entry chooses its victim again when it
-  issues again.
 * An engine reset takes effect in one step, and the prefetch port then waits
   until no MSHR owes a discarded fill done.
 
