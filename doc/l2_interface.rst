@@ -1488,16 +1488,16 @@ event (late merge, first use or evicted unused) for one prefetch, two memory
 reads or writes with one ID, and a memory read of a line while a write of it is
 outstanding. The invariants are:
 
-* every line is in at most one way, MSHR or write-back entry;
-* the latest value of every line is in its way, its write-back entry, the
-  write that the memory holds or the memory, and a clean line equals memory;
-* every outstanding request is held exactly once, by an MSHR target or a retry
-  entry, and every target is a read of its MSHR's line;
-* every prefetch taken is owed exactly once, by the prefetch queue or an MSHR,
-  and a discarded debt is owed to nobody;
-* data slots and prefetch MSHRs stay within their counts;
-* a line's prefetch mark is live exactly while its use is unreported;
-* no memory read and write of one line are outstanding together.
+* Every line is in at most one way, MSHR or write-back entry.
+* The latest value of every line is in its way, its write-back entry, the
+  write that the memory holds or the memory, and a clean line equals memory.
+* Every outstanding request is held exactly once, by an MSHR target or a retry
+  entry, and every target is a read of its MSHR's line.
+* Every prefetch taken is owed exactly once, by the prefetch queue or an MSHR,
+  and a discarded debt is owed to nobody.
+* Data slots and prefetch MSHRs stay within their counts.
+* A line's prefetch mark is live exactly while its use is unreported.
+* No memory read and write of one line are outstanding together.
 
 A flush must end with no valid line and the memory holding every line's
 latest value. For deadlock, a liveness property requires that from every
@@ -1534,19 +1534,19 @@ prefetch, MSHR, write-back entry, retry entry, hint or flush).
 
 The model leaves out:
 
-* the pipeline, meaning slots, the install's empty slot, forwarding, the
+* The pipeline, meaning slots, the install's empty slot, forwarding, the
   filling and in-pipeline marks inside the window, and the reservations of
-  retry, response and event entries, which the pipeline model checks;
-* the input queues, so a read issues when it is taken, which narrows its
-  allowed values and makes the check stricter;
-* more than one bank, the address mapping, the replacement order (an invalid
-  way is taken first and otherwise any way may be the victim) and the timing of
-  the age limit (a queued prefetch may age out at any time);
-* the contents of events (source, victim), observations, counters, registers,
-  the post-reset sweep and the reset of the L2;
-* the order of the retry queue and the fill buffer as a property, because no
-  check depends on it and a copy of the model that issues the newest eligible
-  entry first also passes.
+  retry, response and event entries. The pipeline model checks these.
+* The input queues. A read issues when it is taken, which narrows its allowed
+  values and makes the check stricter.
+* More than one bank, the address mapping, the replacement order (an invalid
+  way is taken first and otherwise any way may be the victim) and the timing
+  of the age limit (a queued prefetch may age out at any time).
+* The contents of events (source, victim), observations, counters, registers,
+  the post-reset sweep and the reset of the L2.
+* The order of the retry queue and the fill buffer as a property. No check
+  depends on it, and a copy of the model that issues the newest eligible entry
+  first also passes.
 
 .. list-table::
    :header-rows: 1
@@ -1623,8 +1623,8 @@ Where the specification left a choice, the model takes these:
 
 * The engine never has two prefetches of one line in flight, as its
   in-flight table ensures, and a fill done is matched to its prefetch by line.
-* An engine reset takes effect in one step, and the prefetch port then waits
-  until no MSHR owes a discarded fill done.
+* An engine reset lasts one step, so the drain is only the wait for the MSHRs
+  that owe a discarded fill done.
 
 Pipeline model
 ~~~~~~~~~~~~~~
