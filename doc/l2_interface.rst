@@ -1555,10 +1555,10 @@ The model leaves out:
      - States
      - Rules fired
      - Time
-   * - ``make model`` (rumur 2025.02.02, 2 threads)
-     - 776,294
-     - 5,746,120
-     - 76 s
+   * - ``make model`` (rumur 2025.02.02, 2 threads, both setups)
+     - 995,019
+     - 6,534,920
+     - 118 s
 
 The model found no counterexample to the rules of this specification. Copies
 of it with one rule removed fail on the sequences below, so each one is a

@@ -22,9 +22,9 @@ type
   Way: scalarset(WAY_COUNT);
   Mshr: scalarset(MSHR_COUNT);
   WbEntry: scalarset(WB_ENTRY_COUNT);
-  -- Data is kept relative to the line's latest write: 0 is the latest value and 1 the
+  -- Data is kept relative to the line's latest write, 0 being the latest value and 1 the
   -- other one. Two values are enough to tell a lost or stale write, and a write-back of
-  -- a new value flips every copy of the line, so no state differs by naming alone.
+  -- a new value flips every copy of the line, so no two states differ by naming alone.
   Value: 0..1;
   TargetIndex: 0..TARGET_COUNT - 1;
   TargetCount: 0..TARGET_COUNT;
@@ -781,7 +781,7 @@ begin
   prefetchQueue.valid := false;
 end;
 
--- RETRY QUEUE
+-- RETRY ISSUE
 ruleset k: RetryIndex do
   rule "retry read"
     OldestEligible(k) & request[retry[k].port][retry[k].id].op = READ
