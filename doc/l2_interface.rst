@@ -1512,9 +1512,17 @@ The model checks the following:
 
 The environment's free timing reaches the review cases L2-1, L2-2 (a
 write-back hit and a fill of its set one to five slots apart), L2-3 (read
-data in every cycle around the read's compare) and L2-10. To show that the
-checks catch them, we planted each fault, and some others, in a copy of the
-model, and every copy fails:
+data in every cycle around the read's compare) and L2-10. Cover properties
+make the run fail unless it reaches a read that merges into an MSHR that only
+forwarding shows, a late merge, reads that retry on a filling MSHR, on a
+write-back install in the pipeline, on a write-back entry and for want of an
+MSHR, a write-back that retries on a filling MSHR, a write-back install, an
+install whose dirty victim only forwarding shows dirty, a prefetch dropped at
+the MSHR limit, a fill with an error and targets, a retry entry written after
+its MSHR blocker went away, and an install's tag write in its empty slot.
+
+To show that the checks catch the review cases, we planted each fault, and
+some others, in a copy of the model, and every copy fails:
 
 .. list-table::
    :header-rows: 1
@@ -1572,6 +1580,10 @@ What the model leaves out:
   data slots.
 * A full target list, which needs three reads of one line and so two IDs on
   a port. No free MSHR is reached only with one prefetch MSHR and two reads.
+* A dirty victim that finds the write-back entry taken. With two ways this
+  needs four lines (the entry's, the victim's, the other way's and the new
+  one), so a fill never waits in the fill buffer and an install never retries
+  for a write-back entry.
 * An op takes its outcome at C, with the older op in D already decided. The
   free MSHRs and write-back entries it counts are those of C, so a free at the
   edge between C and D is seen one cycle late, which can only add a retry.

@@ -1,5 +1,3 @@
--- One L2 bank cycle by cycle through stages A, R, C, D, E and F.
-
 -- SIZES
 const
   NUM_LINES:   3;
@@ -395,10 +393,13 @@ end;
 
 procedure decide(var o: Op);
 var r: Row; t: Tables; h: 0..NUM_WAYS; m: 0..NUM_MSHRS; f: 0..NUM_MSHRS;
-    w: Way; e: 0..RETRY_SIZE; wbe_hit: boolean;
+    w: Way; e: 0..RETRY_SIZE; wbe_hit: boolean; read_dirty: array [Way] of boolean;
 begin
   r := view_row(o.snap);
   t := view_tables(true);
+  for v: Way do
+    read_dirty[v] := o.snap.st.valid[v] & o.snap.st.dirty[v];
+  endfor;
   undefine o.snap;
   clear_delta(o.delta);
   h := hit_way(r, o.line);
@@ -480,6 +481,31 @@ begin
   if o.out = O_INSTALL then
     assert h = NUM_WAYS "install of a line already in a way";
   endif;
+
+  -- REACHED CASES
+  cover "read merges into an MSHR that only forwarding shows"
+    o.kind = K_READ & o.out = O_MERGE & !tables.mshr[o.mshr].valid;
+  cover "read late-merges into a prefetch MSHR"
+    o.kind = K_READ & o.out = O_MERGE & o.late;
+  cover "read retries on a filling MSHR"
+    o.kind = K_READ & o.out = O_RETRY & o.blocker = B_MSHR;
+  cover "read retries on a write-back install in the pipeline"
+    o.kind = K_READ & o.out = O_RETRY & o.blocker = B_INSTALL;
+  cover "read retries on a write-back entry"
+    o.kind = K_READ & o.out = O_RETRY & o.blocker = B_WBE;
+  cover "read retries with no free MSHR"
+    o.kind = K_READ & o.out = O_RETRY & o.blocker = B_NO_MSHR;
+  cover "write-back retries on a filling MSHR"
+    o.kind = K_WB & o.out = O_RETRY & o.blocker = B_MSHR;
+  cover "write-back install"
+    o.kind = K_WB & o.out = O_INSTALL;
+  cover "install evicts a dirty victim that only forwarding shows dirty"
+    o.out = O_INSTALL & o.victim_dirty & !read_dirty[o.way];
+  cover "prefetch dropped at the prefetch MSHR limit"
+    o.kind = K_PF & o.out = O_DROP & h = NUM_WAYS & m = NUM_MSHRS
+    & pf_mshrs(t) >= PF_LIMIT & f < NUM_MSHRS;
+  cover "fill with an error"
+    o.kind = K_FILL & o.out = O_ERROR & t.mshr[o.mshr].count > 0;
 end;
 
 -- RESPONSES
@@ -531,6 +557,9 @@ begin
       retry_wait := retry_wait + 1;
     endif;
   endif;
+  cover "retry entry written after its MSHR blocker went away"
+    o.out = O_RETRY & o.blocker = B_MSHR
+    & (!tables.mshr[o.block_mshr].valid | tables.mshr[o.block_mshr].line != o.line);
   if o.out = O_RETRY then
     retry_q[j].in_pipe := false;
     retry_q[j].blocker := o.blocker;
@@ -807,6 +836,7 @@ begin
   if is_install(pipe[3]) then
     if pipe[3].out = O_INSTALL then
       assert a.kind = K_BUBBLE "tag RAM read and written on one edge";
+      cover "install writes its tag row in its empty slot" true;
       tag_ram := pipe[3].tag_row;
     endif;
   endif;
@@ -860,9 +890,11 @@ begin
   endfor;
 
   -- The memory copy of a dirty line is dead until the line is written back.
+  -- It is set to the value that differs from the newest, so that a dirty
+  -- line dropped without its write-back shows.
   for w: Way do
     if state_rf.valid[w] & state_rf.dirty[w] & !filling_way(w) then
-      memory[tag_ram[w]] := 0;
+      memory[tag_ram[w]] := 1 - current[tag_ram[w]];
     endif;
   endfor;
 
