@@ -204,6 +204,7 @@ package apf_l2_tb_pkg;
     // statistics
     longint taken_count;
     longint response_count;
+    longint read_response_count;
     longint error_count;
     bit keep_completions;
     completion_t completions[$];
@@ -329,6 +330,7 @@ package apf_l2_tb_pkg;
           outstanding.delete(rsp.id);
         end
         response_count++;
+        if (rsp.op == RspReadData) read_response_count++;
         if (rsp.error) error_count++;
       end
 
