@@ -1488,16 +1488,16 @@ event (late merge, first use or evicted unused) for one prefetch, two memory
 reads or writes with one ID, and a memory read of a line while a write of it is
 outstanding. The invariants are:
 
-* every line is in at most one way, MSHR or write-back entry;
-* the latest value of every line is in its way, its write-back entry, the
-  write that the memory holds or the memory, and a clean line equals memory;
-* every outstanding request is held exactly once, by an MSHR target or a retry
-  entry, and every target is a read of its MSHR's line;
-* every prefetch taken is owed exactly once, by the prefetch queue or an MSHR,
-  and a discarded debt is owed to nobody;
-* data slots and prefetch MSHRs stay within their counts;
-* a line's prefetch mark is live exactly while its use is unreported;
-* no memory read and write of one line are outstanding together.
+* Every line is in at most one way, MSHR or write-back entry.
+* The latest value of every line is in its way, its write-back entry, the
+  write that the memory holds or the memory, and a clean line equals memory.
+* Every outstanding request is held exactly once, by an MSHR target or a retry
+  entry, and every target is a read of its MSHR's line.
+* Every prefetch taken is owed exactly once, by the prefetch queue or an MSHR,
+  and a discarded debt is owed to nobody.
+* Data slots and prefetch MSHRs stay within their counts.
+* A line's prefetch mark is live exactly while its use is unreported.
+* No memory read and write of one line are outstanding together.
 
 A flush must end with no valid line and the memory holding every line's
 latest value. For deadlock, a liveness property requires that from every
@@ -1534,19 +1534,19 @@ prefetch, MSHR, write-back entry, retry entry, hint or flush).
 
 The model leaves out:
 
-* the pipeline, meaning slots, the install's empty slot, forwarding, the
+* The pipeline, meaning slots, the install's empty slot, forwarding, the
   filling and in-pipeline marks inside the window, and the reservations of
-  retry, response and event entries, which the pipeline model checks;
-* the input queues, so a read issues when it is taken, which narrows its
-  allowed values and makes the check stricter;
-* more than one bank, the address mapping, the replacement order (an invalid
-  way is taken first and otherwise any way may be the victim) and the timing of
-  the age limit (a queued prefetch may age out at any time);
-* the contents of events (source, victim), observations, counters, registers,
-  the post-reset sweep and the reset of the L2;
-* the order of the retry queue and the fill buffer as a property, because no
-  check depends on it and a copy of the model that issues the newest eligible
-  entry first also passes.
+  retry, response and event entries. The pipeline model checks these.
+* The input queues. A read issues when it is taken, which narrows its allowed
+  values and makes the check stricter.
+* More than one bank, the address mapping, the replacement order (an invalid
+  way is taken first and otherwise any way may be the victim) and the timing
+  of the age limit (a queued prefetch may age out at any time).
+* The contents of events (source, victim), observations, counters, registers,
+  the post-reset sweep and the reset of the L2.
+* The order of the retry queue and the fill buffer as a property. No check
+  depends on it, and a copy of the model that issues the newest eligible entry
+  first also passes.
 
 .. list-table::
    :header-rows: 1
@@ -1555,10 +1555,10 @@ The model leaves out:
      - States
      - Rules fired
      - Time
-   * - ``make model`` (rumur 2025.02.02, 2 threads)
-     - 776,294
-     - 5,746,120
-     - 76 s
+   * - ``make model`` (rumur 2025.02.02, 2 threads, both setups)
+     - 995,019
+     - 6,534,920
+     - 118 s
 
 The model found no counterexample to the rules of this specification. Copies
 of it with one rule removed fail on the sequences below, so each one is a
@@ -1623,12 +1623,8 @@ Where the specification left a choice, the model takes these:
 
 * The engine never has two prefetches of one line in flight, as its
   in-flight table ensures, and a fill done is matched to its prefetch by line.
-* A fill with an error ends a prefetch's mark without a use event, so that
-  prefetch reports none of the three.
-* A fill that waited for a write-back entry chooses its victim again when it
-  issues again.
-* An engine reset takes effect in one step, and the prefetch port then waits
-  until no MSHR owes a discarded fill done.
+* An engine reset lasts one step, so the drain is only the wait for the MSHRs
+  that owe a discarded fill done.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -1693,9 +1689,17 @@ The model checks the following:
 
 The environment's free timing reaches the review cases L2-1, L2-2 (a
 write-back hit and a fill of its set one to five slots apart), L2-3 (read
-data in every cycle around the read's compare) and L2-10. To show that the
-checks catch them, we planted each fault, and some others, in a copy of the
-model, and every copy fails:
+data in every cycle around the read's compare) and L2-10. Cover properties
+make the run fail unless it reaches a read that merges into an MSHR that only
+forwarding shows, a late merge, reads that retry on a filling MSHR, on a
+write-back install in the pipeline, on a write-back entry and for want of an
+MSHR, a write-back that retries on a filling MSHR, a write-back install, an
+install whose dirty victim only forwarding shows dirty, a prefetch dropped at
+the MSHR limit, a fill with an error and targets, a retry entry written after
+its MSHR blocker went away, and an install's tag write in its empty slot.
+
+To show that the checks catch the review cases, we planted each fault, and
+some others, in a copy of the model, and every copy fails:
 
 .. list-table::
    :header-rows: 1
@@ -1753,6 +1757,10 @@ What the model leaves out:
   data slots.
 * A full target list, which needs three reads of one line and so two IDs on
   a port. No free MSHR is reached only with one prefetch MSHR and two reads.
+* A dirty victim that finds the write-back entry taken. With two ways this
+  needs four lines (the entry's, the victim's, the other way's and the new
+  one), so a fill never waits in the fill buffer and an install never retries
+  for a write-back entry.
 * An op takes its outcome at C, with the older op in D already decided. The
   free MSHRs and write-back entries it counts are those of C, so a free at the
   edge between C and D is seen one cycle late, which can only add a retry.
