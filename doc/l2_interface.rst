@@ -1540,7 +1540,7 @@ some others, in a copy of the model, and every copy fails:
      - Check that fails
    * - MSHR, write-back entry and retry entry changes of older ops not
        forwarded (L2-1)
-     - MSHR allocated twice
+     - A line in at most one way or entry
    * - The dirty bit of the state write at the edge of the read not
        forwarded (L2-2)
      - No dirty data lost
@@ -1560,10 +1560,6 @@ some others, in a copy of the model, and every copy fails:
    * - Write-back installs in the pipeline not compared
      - No dirty data lost
 
-Without the spacing, two write-back installs of one line from both ports can
-each find the other's retry entry in the pipeline and wait for each other for
-ever, so the spacing rule is needed for that case as well.
-
 .. list-table::
    :header-rows: 1
 
@@ -1572,9 +1568,9 @@ ever, so the spacing rule is needed for that case as well.
      - Rules fired
      - Time
    * - ``make model`` (``apf_l2_pipe``)
-     - 2,517,182
-     - 6,145,970
-     - 96 s to check with two threads, 131 s with rumur and gcc
+     - 2,518,648
+     - 6,151,872
+     - 84 s to check with two threads, 111 s with rumur and gcc
 
 What the model leaves out:
 
@@ -1600,15 +1596,14 @@ What the model leaves out:
   environment picks the port of each request freely, so the order in which
   the two ports' requests issue stays free.
 
-We made these decisions where the specification is silent:
+We made these decisions where the specification is silent or leaves a
+choice:
 
-* A new MSHR is the lowest free one.
+* An op takes the lowest free MSHR.
 * The install blocker names the install's retry entry by its request (port
   and ID).
 * A response counts as transferred at the end of F, for the rule that a read
   sees every write-back whose ack came before it was taken.
-* A fill with an error is not an install, so the spacing of installs does
-  not hold it back.
 
 The model found two cases under earlier rules, which forwarded every change
 and let installs issue in any slot. The rules above (a free is never
