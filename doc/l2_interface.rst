@@ -1595,6 +1595,10 @@ What the model leaves out:
 * The ports take the older request first instead of round robin. The
   environment picks the port of each request freely, so the order in which
   the two ports' requests issue stays free.
+* Livelock. The deadlock check finds a bank that can no longer move. A copy
+  of the model with the liveness property that every state can reach an empty
+  bank passes as well, but it takes two and a half times as long, near the
+  five-minute limit, so the run leaves it out.
 
 We made these decisions where the specification is silent or leaves a
 choice:
