@@ -1634,17 +1634,17 @@ Pipeline model
 ~~~~~~~~~~~~~~
 
 ``apf_l2_pipe`` is one bank at the six stages above, and each of its rules is
-one clock cycle. In each cycle the op in C forms its rows and compares with the forwarding of
-the visibility table and takes its outcome, the op in D reads or writes the
-data RAM, the op in F writes the state row and the tables, the arbiter fills
-the slot, and the environment does one thing. The tag RAM and the state
-regfile are read at the edge that ends A and return the row from before a
-write at that edge, so any gap in the forwarding shows. The model holds the
-three arrays, the MSHRs with their targets, kind, filling mark and fill-done
-debt, the write-back entry, the retry queue with blockers, in-pipeline marks
-and reservations, the fill buffer, the prefetch queue and the input queue of
-each port. It follows the outcome tables, the install's empty slot and the
-spacing of installs.
+one clock cycle. In each cycle the op in C forms its rows and compares with
+the forwarding of the visibility table and takes its outcome, the op in D
+reads or writes the data RAM, the op in F writes the state row and the tables,
+the arbiter fills the slot, and the environment does one thing. The tag RAM
+and the state regfile are read at the edge that ends A and return the row from
+before a write at that edge, so any gap in the forwarding shows. The model
+holds the three arrays, the MSHRs with their targets, kind, filling mark and
+fill-done debt, the write-back entry, the retry queue with blockers,
+in-pipeline marks and reservations, the fill buffer, the prefetch queue and
+the input queue of each port. It follows the outcome tables, the install's
+empty slot and the spacing of installs.
 
 In each cycle the environment does nothing or one of these: a read or a
 write-back on either port within the upstream contract, a prefetch of a line
@@ -1742,7 +1742,7 @@ some others, in a copy of the model, and every copy fails:
    * - ``make model`` (``apf_l2_pipe``)
      - 2,518,648
      - 6,151,872
-     - 84 s to check with two threads, 111 s with rumur and gcc
+     - 85 s to check with two threads, 116 s with rumur and gcc
 
 What the model leaves out:
 
