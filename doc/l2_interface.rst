@@ -1630,17 +1630,17 @@ Pipeline model
 ~~~~~~~~~~~~~~
 
 ``apf_l2_pipe`` is one bank at the six stages above, and each of its rules is
-one clock cycle. In each cycle the op in C forms its rows and compares with the forwarding of
-the visibility table and takes its outcome, the op in D reads or writes the
-data RAM, the op in F writes the state row and the tables, the arbiter fills
-the slot, and the environment does one thing. The tag RAM and the state
-regfile are read at the edge that ends A and return the row from before a
-write at that edge, so any gap in the forwarding shows. The model holds the
-three arrays, the MSHRs with their targets, kind, filling mark and fill-done
-debt, the write-back entry, the retry queue with blockers, in-pipeline marks
-and reservations, the fill buffer, the prefetch queue and the input queue of
-each port. It follows the outcome tables, the install's empty slot and the
-spacing of installs.
+one clock cycle. In each cycle the op in C forms its rows and compares with
+the forwarding of the visibility table and takes its outcome, the op in D
+reads or writes the data RAM, the op in F writes the state row and the tables,
+the arbiter fills the slot, and the environment does one thing. The tag RAM
+and the state regfile are read at the edge that ends A and return the row from
+before a write at that edge, so any gap in the forwarding shows. The model
+holds the three arrays, the MSHRs with their targets, kind, filling mark and
+fill-done debt, the write-back entry, the retry queue with blockers,
+in-pipeline marks and reservations, the fill buffer, the prefetch queue and
+the input queue of each port. It follows the outcome tables, the install's
+empty slot and the spacing of installs.
 
 In each cycle the environment does nothing or one of these: a read or a
 write-back on either port within the upstream contract, a prefetch of a line
@@ -1689,9 +1689,17 @@ The model checks the following:
 
 The environment's free timing reaches the review cases L2-1, L2-2 (a
 write-back hit and a fill of its set one to five slots apart), L2-3 (read
-data in every cycle around the read's compare) and L2-10. To show that the
-checks catch them, we planted each fault, and some others, in a copy of the
-model, and every copy fails:
+data in every cycle around the read's compare) and L2-10. Cover properties
+make the run fail unless it reaches a read that merges into an MSHR that only
+forwarding shows, a late merge, reads that retry on a filling MSHR, on a
+write-back install in the pipeline, on a write-back entry and for want of an
+MSHR, a write-back that retries on a filling MSHR, a write-back install, an
+install whose dirty victim only forwarding shows dirty, a prefetch dropped at
+the MSHR limit, a fill with an error and targets, a retry entry written after
+its MSHR blocker went away, and an install's tag write in its empty slot.
+
+To show that the checks catch the review cases, we planted each fault, and
+some others, in a copy of the model, and every copy fails:
 
 .. list-table::
    :header-rows: 1
@@ -1700,7 +1708,7 @@ model, and every copy fails:
      - Check that fails
    * - MSHR, write-back entry and retry entry changes of older ops not
        forwarded (L2-1)
-     - MSHR allocated twice
+     - A line in at most one way or entry
    * - The dirty bit of the state write at the edge of the read not
        forwarded (L2-2)
      - No dirty data lost
@@ -1720,10 +1728,6 @@ model, and every copy fails:
    * - Write-back installs in the pipeline not compared
      - No dirty data lost
 
-Without the spacing, two write-back installs of one line from both ports can
-each find the other's retry entry in the pipeline and wait for each other for
-ever, so the spacing rule is needed for that case as well.
-
 .. list-table::
    :header-rows: 1
 
@@ -1732,9 +1736,9 @@ ever, so the spacing rule is needed for that case as well.
      - Rules fired
      - Time
    * - ``make model`` (``apf_l2_pipe``)
-     - 2,517,182
-     - 6,145,970
-     - 96 s to check with two threads, 131 s with rumur and gcc
+     - 2,518,648
+     - 6,151,872
+     - 85 s to check with two threads, 116 s with rumur and gcc
 
 What the model leaves out:
 
@@ -1749,22 +1753,29 @@ What the model leaves out:
   data slots.
 * A full target list, which needs three reads of one line and so two IDs on
   a port. No free MSHR is reached only with one prefetch MSHR and two reads.
+* A dirty victim that finds the write-back entry taken. With two ways this
+  needs four lines (the entry's, the victim's, the other way's and the new
+  one), so a fill never waits in the fill buffer and an install never retries
+  for a write-back entry.
 * An op takes its outcome at C, with the older op in D already decided. The
   free MSHRs and write-back entries it counts are those of C, so a free at the
   edge between C and D is seen one cycle late, which can only add a retry.
 * The ports take the older request first instead of round robin. The
   environment picks the port of each request freely, so the order in which
   the two ports' requests issue stays free.
+* Livelock. The deadlock check finds a bank that can no longer move. A copy
+  of the model with the liveness property that every state can reach an empty
+  bank passes as well, but it takes two and a half times as long, near the
+  five-minute limit, so the run leaves it out.
 
-We made these decisions where the specification is silent:
+We made these decisions where the specification is silent or leaves a
+choice:
 
-* A new MSHR is the lowest free one.
+* An op takes the lowest free MSHR.
 * The install blocker names the install's retry entry by its request (port
   and ID).
 * A response counts as transferred at the end of F, for the rule that a read
   sees every write-back whose ack came before it was taken.
-* A fill with an error is not an install, so the spacing of installs does
-  not hold it back.
 
 The model found two cases under earlier rules, which forwarded every change
 and let installs issue in any slot. The rules above (a free is never
