@@ -452,9 +452,11 @@ Memory
 The memory returns one read data for each read request and one write ack for
 each write request, in any order. It must take write requests and return
 write acks without waiting for read data to be taken, because the L2 can hold
-read data back until a write-back entry frees. A read that is sent after the
-ack of a write of its line must return that write's data. An LLC prefetch
-hint gets no read data.
+read data back until a write-back entry frees. The memory applies a write
+when it takes the write request, and the ack only reports it, so a write taken
+before a reset of the L2 is applied although its ack is lost. A read that is
+sent after the ack of a write of its line must return that write's data. An
+LLC prefetch hint gets no read data.
 
 The L2 never has a read and a write of one line outstanding together, nor two
 writes of one line, so the memory needs no ordering of its own between lines
@@ -479,7 +481,9 @@ interface specification:
   set, so a filled prefetch yields at most one of the three. Each carries the
   source recorded with the prefetch.
 * It shows a demand read that merges into a prefetch's MSHR, or hits a line
-  still marked as prefetched, as a prefetch hit on the training lanes.
+  still marked as prefetched, as a prefetch hit on the training lanes. A read
+  that meets a prefetch's MSHR and retries because the fill has issued or the
+  targets are taken is shown as a prefetch hit too (see Observations).
 * It sends at most one event a cycle and never drops one.
 * After an engine reset it holds ``prefetch_ready_o`` low until every
   prefetch taken before the reset has finished and its fill done has been
@@ -700,7 +704,7 @@ can reserve.
    * - Walk step
      - 0
      - 0
-     - 1, and one write-back entry with a data slot
+     - 1
 
 An entry that issues again from the retry queue keeps its entry while it is
 in the pipeline, so only ops from the request ports reserve one. The sizes
@@ -858,7 +862,11 @@ A drop (a prefetch aged out, or queued when a flush starts) does no lookup
 and sends a fill done without victim.
 
 A walk step of one way (flush) evicts the way when it is valid, as below, and
-clears its valid, dirty and prefetched bits.
+clears its valid, dirty and prefetched bits. A walk step whose way is valid
+and dirty and that finds no free write-back entry or no free data slot at D
+changes nothing, and the walk goes back to that step. The steps behind it
+that are already in the pipeline finish as they decide and run again when the
+walk reaches them, and a way that one of them evicted is then invalid.
 
 A dirty victim takes a write-back entry and a data slot, its data is read at
 D, and the bank sends a memory write of it. A victim marked as prefetched
@@ -900,7 +908,8 @@ request (a write-back keeps its data) and its blocker:
      - ``w`` is not valid or holds another line
    * - Install ``r``
      - The line's write-back install is in the pipeline
-     - Retry entry ``r`` is not valid or holds another line
+     - Retry entry ``r`` is not valid, holds another line or is the entry
+       itself
    * - No free MSHR
      - A read miss finds every MSHR taken
      - Some MSHR of the bank is free
@@ -917,6 +926,14 @@ first cycle after it is written, so a wake-up that comes while the op is
 still in the pipeline is not lost. An entry is not eligible while it is in the
 pipeline.
 
+An install frees its retry entry at the edge that ends its F, and an op that
+retried on it can be written into that same entry. For example, an install of
+``X`` from entry ``r`` issues in slot ``t``, and a read of ``X`` issues in
+``t + 1`` and retries on it. The install frees ``r`` at the end of ``t + 5``,
+and the read is written at the end of ``t + 6``, possibly into ``r``. An
+install blocker that names the waiting entry itself is therefore gone, and the
+read issues again and hits.
+
 The arbiter issues the oldest eligible entry, ahead of every new request and
 prefetch and behind the fill buffer. An entry keeps its age and its place
 when it issues again, and at the end of that op's F it is either freed or
@@ -926,10 +943,13 @@ to waiting.
 
 Every blocker goes away without a new request. An MSHR frees when its fill
 finishes, which needs its read data and at most a write-back entry. A
-write-back entry frees when its write ack arrives, and an install ends when
-it finishes or goes back to waiting. The memory returns read data and acks
-without waiting for the L2, and the L1 takes responses without waiting, so
-waiting entries cannot block each other for ever.
+write-back entry frees when its write ack arrives. An install blocker goes
+away when the install finishes and frees its entry. An install that goes back
+to waiting keeps its entry and its line, so the ops that retried on it stay
+blocked until it issues again and finishes, and its own blocker goes away as
+described here. The memory returns read data and acks without waiting for the
+L2, and the L1 takes responses without waiting, so waiting entries cannot
+block each other for ever.
 
 MSHRs
 -----
@@ -960,11 +980,15 @@ sends no fill done. After an engine reset the debt is discarded instead of
 sent (see Resets).
 
 Which free MSHR, write-back entry or data slot an op takes is free. Each MSHR
-sends one memory read, with its ID and with the kind it has when the request
-is taken (0 demand, 1 prefetch). The order of the reads of different
-MSHRs and banks is free. The MSHR is marked filling when its fill issues, and
-from then on a read or write-back of the line retries. It is freed at the
-edge that ends the fill's F, and the freed MSHR is seen from the next cycle.
+sends one memory read with its ID and a kind (0 demand, 1 prefetch). The kind
+is the one the MSHR has in the first cycle in which its request is presented.
+The channel holds its payload stable while valid, so a late merge while the
+request waits for the channel does not change the kind sent. The order of the
+reads of different MSHRs and banks is free.
+
+The MSHR is marked filling when its fill issues, and from then on a read or
+write-back of the line retries. It is freed at the edge that ends the fill's
+F, and the freed MSHR is seen from the next cycle.
 
 Write-back entries
 ------------------
@@ -1091,6 +1115,14 @@ hit, 1 miss, 2 prefetch hit, as the outcome tables give) and ``large_page``.
 Write-backs, prefetches and reads issued again from the retry queue are not
 observed.
 
+A read that retries on a prefetch MSHR that is filling or full is observed as
+a prefetch hit. It found the prefetch's MSHR and missed merging only because
+the fill had issued or the targets were taken, so we count it with the
+merges. The observation stands when the fill then has an error or the line is
+evicted before the read issues again. The later lookup of the read is not
+observed and reports only the events of its own outcome, which is first use
+when it hits the marked line and nothing when it misses.
+
 The observation queue holds ``ObsEntries`` observations. Each cycle it takes
 the observations of all banks, bank 0 first, and one that finds it full is
 dropped and counted. It sends up to two a cycle on ``train_o``, oldest on lane
@@ -1115,7 +1147,9 @@ empty, in this order:
 #. Each bank walks its sets in order, and in each set its ways in order, one
    walk step a slot. A step evicts a valid way, writing back a dirty line and
    reporting evicted unused for a marked one, and invalidates it. A step
-   issues only while a write-back entry and a data slot are free.
+   issues only while a write-back entry and a data slot are free, and it
+   reserves neither. A step that finds none left at D, counting those that
+   the ops in E and F take, sends the walk back to itself (see Outcomes).
 #. The flush waits until every write-back entry has its write ack.
 #. Busy clears, and the ports take transfers again from the next cycle.
 
@@ -1160,16 +1194,31 @@ Reset of the engine alone. ``pf_rst_ni`` low with ``rst_ni`` high means that
 the engine is in reset and forgets its prefetches. Then:
 
 * ``prefetch_ready_o`` is low while ``pf_rst_ni`` is low.
-* Every prefetch in a prefetch queue is removed without a fill done, and
-  every fill done owed by an MSHR, by a prefetch op in the pipeline, or
-  waiting in an event FIFO is discarded instead of sent. Each discard is
-  counted.
+* Every prefetch in a prefetch queue is removed without a fill done. It is
+  counted as a dropped prefetch and not as a discarded fill done, because it
+  never made one.
+* A prefetch or drop op that is in the pipeline in a cycle in which
+  ``pf_rst_ni`` is low, at or before its D, is dropped at D. It is counted as
+  a dropped prefetch, and its fill done as discarded. An op decided at D
+  before the reset finishes as decided, so it allocates its MSHR or sends its
+  hint, and its fill done or its MSHR's debt is discarded.
+* Every fill done owed by an MSHR or waiting in an event FIFO is discarded
+  instead of sent, and counted. No fill done is sent in a cycle in which
+  ``pf_rst_ni`` is low, the first one included, and one that would have been
+  sent in such a cycle is discarded.
 * The drain lasts from the first cycle of the engine's reset until the first
   cycle in which ``pf_rst_ni`` is high, no MSHR owes a discarded fill done and
   no prefetch taken before the reset is in the pipeline. ``STATUS`` bit 2 is
   set during the drain, and ``prefetch_ready_o`` stays low.
 * MSHRs of those prefetches fill as usual, and their lines are installed
   marked, so their later first use or eviction is reported as usual.
+
+The prefetch port is held through the drain because the engine's contract asks
+for it and because the bank relies on it. The message model shows that the
+count of fill dones comes out right without the hold, but with it no prefetch
+taken after the reset meets one taken before it in a bank, so the bank can
+discard by the engine reset and the drain alone, without telling the two
+apart in its pipeline, its MSHRs and its event FIFOs.
 
 Reads, write-backs, fills, observations and the other events go on during an
 engine reset. A prefetch presented in the first cycle after the engine's
@@ -1238,6 +1287,13 @@ new value from cycle ``t + 1``.
 Clearing prefetch enable only lowers ``prefetch_ready_o``. Prefetches already
 queued issue as usual.
 
+A ``STATUS`` read returns the state of the cycle of its access phase. Bit 0 is
+set from the cycle after the access phase of the flush command, the flush's
+first cycle, so every later read sees it until the flush ends. Bit 3 takes a
+fill done as sent from the cycle in which it is valid on ``feedback_o``, so
+the bit is already clear in the cycle in which the last held prefetch's fill
+done is on the port.
+
 Counters
 ~~~~~~~~
 
@@ -1284,8 +1340,8 @@ or may not be counted.
    * - 0x124
      - prefetches dropped
      - Prefetches that ended without a memory read or a hint (at the lookup,
-       at the age limit, by a flush, at a full hint register, or removed at
-       an engine reset)
+       at the age limit, by a flush, at a full hint register, or removed from
+       a queue or dropped in the pipeline at an engine reset)
    * - 0x128
      - prefetch fills
      - Fills without error of MSHRs that a prefetch allocated
@@ -1306,7 +1362,7 @@ or may not be counted.
      - Prefetches dropped at the age limit
    * - 0x140
      - discarded fill dones
-     - Fill dones discarded after an engine reset
+     - Fill dones discarded at an engine reset (see Resets)
 
 Latency and throughput
 ----------------------
@@ -1362,6 +1418,10 @@ the cases that a test or a model must cover, with what the ports show.
      - The read retries and hits when it issues again. No memory read.
    * - A read that meets an MSHR with ``Targets`` targets
      - The read retries until the fill has finished, then hits
+   * - A read that retries on a filling or full prefetch MSHR, then the fill
+       has an error or the line is evicted before the read issues again
+     - The read stays observed as a prefetch hit. Its later lookup misses
+       as usual, and it reports no first use.
    * - A read and a write-back of one line from the two ports
      - Order is free: the read returns the whole line from before or from
        after the write-back
@@ -1383,6 +1443,14 @@ the cases that a test or a model must cover, with what the ports show.
        returns the old line, and the install waits for its fill. A read
        that meets the install in the pipeline retries and returns the new
        line.
+   * - A read that retries on an install and is written into the install's
+       own retry entry
+     - The blocker names the waiting entry itself and counts as gone. The
+       read issues again and hits.
+   * - A read that retries on an install, and the install goes back to
+       waiting
+     - The read stays blocked while the waiting install holds its entry and
+       issues again once the install has finished
    * - Two installs of one set
      - At least four slots apart. The second sees the first's way as valid
        and, with more than two ways, takes another victim.
@@ -1408,6 +1476,8 @@ the cases that a test or a model must cover, with what the ports show.
    * - A late merge and the fill of its MSHR
      - The fill sends the fill done (the MSHR still owes it) and installs
        the line unmarked
+   * - A late merge while its MSHR's memory read waits for the channel
+     - The read goes out with kind 1 (prefetch), as first presented
    * - A dirty victim and no free write-back entry or data slot
      - A fill waits in the fill buffer, and an install goes back to the
        retry queue, until an entry and a slot are free
@@ -1432,6 +1502,10 @@ the cases that a test or a model must cover, with what the ports show.
    * - A flush with a write-back waiting on an unacked entry
      - The write-back installs before the walk, the walk writes it back,
        and no line is valid or dirty after busy clears
+   * - A walk step of a dirty way that finds no free write-back entry or
+       data slot at D
+     - The step changes nothing and the walk goes back to it. Later steps
+       run again and find the ways they evicted invalid.
    * - A flush command while a flush is in progress
      - Ignored
    * - A flush command during the post-reset sweep
@@ -1439,6 +1513,16 @@ the cases that a test or a model must cover, with what the ports show.
    * - An engine reset and prefetches in flight
      - Their fill dones are discarded, their fills install as usual, and the
        prefetch port stays not ready until the drain ends
+   * - An engine reset and a prefetch op in the pipeline
+     - Reset at or before its D: dropped at D, counted as dropped and as a
+       discarded fill done. Decided before the reset: it allocates or sends
+       its hint as decided, and its fill done is discarded.
+   * - An engine reset and a fill done about to leave on ``feedback_o``
+     - No fill done is sent while ``pf_rst_ni`` is low, from its first
+       cycle. The fill done is discarded and counted.
+   * - An engine reset and queued prefetches
+     - Removed without a fill done, counted as dropped and not as discarded
+       fill dones
    * - An engine reset and a flush
      - Both go on. Fill dones of prefetches taken before the engine reset
        are discarded.
@@ -1624,7 +1708,11 @@ Where the specification left a choice, the model takes these:
 * The engine never has two prefetches of one line in flight, as its
   in-flight table ensures, and a fill done is matched to its prefetch by line.
 * An engine reset lasts one step, so the drain is only the wait for the MSHRs
-  that owe a discarded fill done.
+  that owe a discarded fill done. At this level the count of fill dones comes
+  out right without holding the prefetch port during the drain, and the
+  specification keeps the hold for the reasons given in Resets.
+* A memory read carries the kind its MSHR has at allocation, which is when
+  the model presents it.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -1763,6 +1851,13 @@ What the model leaves out:
 * The ports take the older request first instead of round robin. The
   environment picks the port of each request freely, so the order in which
   the two ports' requests issue stays free.
+* An install is held while any install is in R or C, not only one of its own
+  set. The model has one set, so the two rules agree at its size.
+* Every write-back issued again from the retry queue is an install, also one
+  that retried on an MSHR, a write-back entry or another install, which the
+  specification issues again as a write-back. Such an install meets the same
+  blockers, acts as a write-back hit when it hits and leaves its empty slot
+  unused, so the model only adds empty slots and spacing.
 * Livelock. The deadlock check finds a bank that can no longer move. A copy
   of the model with the liveness property that every state can reach an empty
   bank passes as well, but it takes two and a half times as long, near the
@@ -1772,8 +1867,10 @@ We made these decisions where the specification is silent or leaves a
 choice:
 
 * An op takes the lowest free MSHR.
-* The install blocker names the install's retry entry by its request (port
-  and ID).
+* The install blocker names the install by its request (port and ID)
+  instead of by its retry entry, and is gone once no entry holds that
+  request for the line. An entry then never waits on itself, and the blocker
+  goes away no later than under the rule of the Retry queue section.
 * A response counts as transferred at the end of F, for the rule that a read
   sees every write-back whose ack came before it was taken.
 
