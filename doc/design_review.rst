@@ -530,8 +530,10 @@ engine's L2 contract only, and each hunted one kind of fault: ordinary
 operation, limits and errors and mode changes, and the budgets. Every fix is
 in the Aylmer-PF L2 interface specification, restated there for the six-stage
 bank pipeline. The Murphi models ``apf_l2_msg`` and ``apf_l2_pipe`` run under
-``make model``, outside CI. The L2 testbench does not exist yet, so every
-test named below is planned and none has run.
+``make model``, outside CI. Rows L2-M1 to L2-M7 are cases that the models
+found, under earlier rules of the specification or in copies of a model with
+one rule removed, and the decisions taken for them. The L2 testbench does not
+exist yet, so every test named below is planned and none has run.
 
 .. list-table::
    :header-rows: 1
@@ -597,8 +599,8 @@ test named below is planned and none has run.
        kept through a late merge. A fill, with or without an error, sends it
        exactly when owed.
      - ``apf_l2_msg`` (one fill done per prefetch taken), the testbench's
-       fill-done assertion, ``l2_late_merge_cap1`` and
-       ``l2_demand_fill_error`` (planned)
+       fill-done assertion, ``l2_late_merge_cap1``,
+       ``l2_prefetch_error_fill`` and ``l2_demand_fill_error`` (planned)
    * - L2-6
      - The L2 is reset alone with 48 prefetches out. Their fill dones never
        come and the engine stays at its cap.
@@ -673,3 +675,91 @@ test named below is planned and none has run.
      - A write-back hit leaves the mark and the source and reports nothing.
      - ``l2_wb_hit_prefetched`` (planned: the later eviction reports
        evicted unused)
+   * - L2-M1
+     - A prefetch of X holds an MSHR and its fill issues in slot ``t``. A
+       write-back of X issues in ``t + 2``. With the MSHR free forwarded like
+       every other change, the write-back hit in C, wrote its data at
+       ``t + 5`` and was acked, and the fill's data write at ``t + 6``
+       overwrote it.
+     - high
+     - A free of an MSHR, a write-back entry, a data slot or a retry entry
+       is seen from the cycle after it and is never forwarded. The
+       write-back retries on the filling MSHR and hits after the fill's F.
+     - ``apf_l2_pipe`` (no dirty data lost, and its copy with frees
+       forwarded fails), ``l2_wb_meets_fill`` (planned)
+   * - L2-M2
+     - Write-back misses of X0 and X2 wait as installs in an empty set and a
+       prefetch of X1 fills. X0 installs in slot ``t`` and X1 in ``t + 1``,
+       and X2 in ``t + 2`` takes X0's way as its dirty victim and reads it at
+       ``t + 5``, one edge before X0's data is written. The write-back entry
+       takes stale data.
+     - high
+     - An install is not eligible while an install of its set is in R or C,
+       so two installs of one set issue at least four slots apart.
+     - ``apf_l2_pipe`` (no dirty data lost, and its copy in which fills are
+       not held behind an install of the set fails),
+       ``l2_install_spacing`` (planned)
+   * - L2-M3
+     - Write-backs of X from both ports miss and wait as installs. The two
+       issue in consecutive slots, each finds the other's in-pipeline mark
+       in C and retries on it, and each then waits for the other's retry
+       entry for ever.
+     - high
+     - The spacing of installs of one set puts the older install's C before
+       the younger one issues. The older one installs, and the younger one
+       retries on it and then hits.
+     - ``apf_l2_pipe`` (no deadlock, and its copy in which installs of one
+       set are not held apart fails), ``l2_wb_installs_one_line``
+       (planned: write-back misses of X from both ports in one cycle, both
+       acked, X ends with one of the two values)
+   * - L2-M4
+     - An install of X from retry entry ``r`` issues in slot ``t``, and a
+       read of X issues in ``t + 1`` and retries on it. The install frees
+       ``r`` at the end of ``t + 5`` and the read is written at the end of
+       ``t + 6`` into ``r``. Under the rule that the read waits while ``r``
+       holds X, it waits on itself for ever.
+     - high
+     - An install blocker that names the waiting entry itself is gone. The
+       pipeline model names the install by its request instead, which wakes
+       the read no later.
+     - ``apf_l2_pipe`` (no deadlock, with the blocker named by request),
+       ``l2_read_meets_install`` (planned: a read of X in each slot from
+       ``t + 1`` to ``t + 5`` after a write-back install of X, with one
+       free retry entry)
+   * - L2-M5
+     - A flush starts while a write-back of X waits as an install, or while
+       the ack of the walk's write of X is held, or with two dirty lines of
+       one set and one data slot. Without the matching rule the install runs
+       after the walk and leaves X valid, busy clears before memory holds the
+       new X, or the second walk step takes a data slot that is not free.
+     - high
+     - The flush waits for the retry queues before it walks and for every
+       ack before busy clears, and a walk step issues only while a
+       write-back entry and a data slot are free.
+     - ``apf_l2_msg`` (its copy without each rule fails),
+       ``l2_flush_waiting_install``, ``l2_flush_waits_for_acks`` and
+       ``l2_walk_one_data_slot`` (planned)
+   * - L2-M6
+     - A write-back of X meets X's MSHR before the read data arrives, or a
+       read of X meets the write of dirty X in a write-back entry before its
+       ack. Without the retry, X is put in a way while its MSHR is
+       outstanding, or a read of X is sent while its write is outstanding.
+     - high
+     - A read or write-back of a line in an MSHR or a write-back entry
+       retries with that blocker and is eligible again once the MSHR or the
+       entry frees.
+     - ``apf_l2_msg`` (its copy without each rule fails),
+       ``l2_writeback_meets_mshr``, ``l2_read_meets_wb_entry`` and
+       ``l2_retry_wakes_on_fill`` (planned)
+   * - L2-M7
+     - Every way of a set is dirty and every data slot holds a write that the
+       memory does not take, then a read miss or a write-back miss in the
+       set. The dirty victim finds no write-back entry or data slot, and an
+       op that went on would lose it or take a slot that is not free.
+     - high
+     - A fill waits in the fill buffer and an install goes back to the retry
+       queue, both eligible once an entry and a slot are free. The memory
+       takes writes without waiting for read data to be taken.
+     - ``apf_l2_msg`` (its copy without each rule fails),
+       ``l2_fill_waits_for_wb_entry`` and ``l2_install_waits_for_wb_entry``
+       (planned)
