@@ -8,8 +8,9 @@ FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
 L2_UNIT_TESTS := ram ram-asap7 ram-small-asap7 queues mem_arbiter regs
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
+L2_MODEL_SOURCES := $(wildcard dv/l2/model/apf_l2_model*.c)
 
-.PHONY: ci lint elab test top-tests unit model-test mutants traces clean formal
+.PHONY: ci lint elab test top-tests unit model-test l2-model-test mutants traces clean formal model
 
 ci: lint elab formal test mutants coverage
 
@@ -62,7 +63,7 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test unit smoke-small top-tests
+test: model-test l2-model-test unit smoke-small top-tests
 
 top-tests: sim-run
 
@@ -75,6 +76,16 @@ model-test:
 	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Isw -Idv/model $(MODEL_SOURCES) dv/model/test_model.c \
 	  -o $(BUILD)/model/test_model_small
 	$(BUILD)/model/test_model_small
+
+# The L2 model likewise, at both sizes
+l2-model-test:
+	@mkdir -p $(BUILD)/l2/model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -Idv/l2/model $(L2_MODEL_SOURCES) dv/l2/model/test_l2_model.c \
+	  -o $(BUILD)/l2/model/test_l2_model
+	$(BUILD)/l2/model/test_l2_model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DAPF_SMALL -Idv/l2/model $(L2_MODEL_SOURCES) \
+	  dv/l2/model/test_l2_model.c -o $(BUILD)/l2/model/test_l2_model_small
+	$(BUILD)/l2/model/test_l2_model_small
 
 unit: $(UNIT_TESTS:%=unit-%) $(L2_UNIT_TESTS:%=l2-unit-%)
 
@@ -124,6 +135,31 @@ formal:
 # The rows' tests must pass on the unchanged design, on the testbenches that `make test` builds
 mutants: sim-build $(UNIT_TESTS:%=$(BUILD)/unit/%/sim)
 	bash dv/mutants/run.sh
+
+# MURPHI MODELS (outside CI)
+# Every model in dv/murphi runs with its own limit of five minutes, and only rumur's
+# no-error verdict passes. The progress lines stay in the log.
+MURPHI_MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
+MURPHI_LIMIT := 300
+MURPHI_PROGRESS := states explored in\|liveness constraints proved in\|constraints remaining
+
+.PHONY: rumur-install $(MURPHI_MODELS:%=murphi-%)
+model: $(MURPHI_MODELS:%=murphi-%)
+	@test -n "$(MURPHI_MODELS)" || { echo "model: no Murphi model in dv/murphi"; exit 1; }
+
+rumur-install:
+	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
+
+$(MURPHI_MODELS:%=murphi-%): murphi-%: rumur-install
+	@mkdir -p $(BUILD)/murphi
+	rumur --threads 2 --colour off --output $(BUILD)/murphi/$*.c dv/murphi/$*.m
+	gcc -O2 -mcx16 -pthread -o $(BUILD)/murphi/$* $(BUILD)/murphi/$*.c
+	@status=0; timeout $(MURPHI_LIMIT) $(BUILD)/murphi/$* > $(BUILD)/murphi/$*.log 2>&1 || status=$$?; \
+	  grep -v '$(MURPHI_PROGRESS)' $(BUILD)/murphi/$*.log; \
+	  if [ $$status -eq 124 ]; then echo "$*: time limit of $(MURPHI_LIMIT) s reached"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then echo "$*: verifier exited with status $$status"; exit 1; fi
+	@grep -q '^[[:space:]]*No error found\.$$' $(BUILD)/murphi/$*.log || \
+	  { echo "$*: no error-free verdict from rumur"; exit 1; }
 
 # TRACES (outside CI: needs the RISC-V toolchain, unicorn and pyelftools)
 traces:
