@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 VERILATOR := verilator
 FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
-L2_UNIT_TESTS := ram ram-asap7 ram-small-asap7 queues mem_arbiter regs
+L2_UNIT_TESTS := ram ram-asap7 ram-small-asap7 queues mem_arbiter regs retry
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 L2_MODEL_SOURCES := $(wildcard dv/l2/model/apf_l2_model*.c)
 

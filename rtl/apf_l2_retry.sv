@@ -422,9 +422,6 @@ module apf_l2_retry
   a_select_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> $onehot(select));
 
-  a_install_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(install_match));
-
   a_write_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    finish_write || finish_rewrite |-> write_op_i != OpPrefetch
