@@ -6,7 +6,8 @@ export TMPDIR := /tmp
 VERILATOR := verilator
 FLOW_HOME ?= /opt/orfs/flow
 UNIT_TESTS := stride stream spatial corr issue
-L2_UNIT_TESTS := ram ram-asap7 ram-small-asap7 queues mem_arbiter regs retry
+L2_UNIT_TESTS := ram ram-asap7 ram-small-asap7 queues mem_arbiter regs retry retry-small pfq \
+  pfq-small
 MODEL_SOURCES := $(wildcard dv/model/apf_model*.c)
 L2_MODEL_SOURCES := $(wildcard dv/l2/model/apf_l2_model*.c)
 
@@ -122,6 +123,17 @@ $(BUILD)/l2_unit/ram-asap7/sim $(BUILD)/l2_unit/ram-small-asap7/sim: $(BUILD)/l2
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -DAPF_ASAP7 \
 	  $(if $(findstring small,$*),-DAPF_SMALL) -f rtl/apf_l2.f $(wildcard rtl/asap7/*.sv) $< \
 	  --top-module apf_l2_ram_tb -Mdir $(BUILD)/l2_unit/$* -o sim > $(BUILD)/l2_unit/$*.build.log
+
+# The bank's queue testbenches run again on the reduced build
+L2_SMALL_UNITS := retry-small pfq-small
+
+$(L2_SMALL_UNITS:%=$(BUILD)/l2_unit/%/sim): $(BUILD)/l2_unit/%-small/sim: dv/l2/unit/apf_l2_%_tb.sv \
+  $(L2_RTL) Makefile
+	@mkdir -p $(BUILD)/l2_unit
+	rm -rf $(BUILD)/l2_unit/$*-small
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -DAPF_SMALL \
+	  -f rtl/apf_l2.f $< --top-module apf_l2_$*_tb -Mdir $(BUILD)/l2_unit/$*-small -o sim \
+	  > $(BUILD)/l2_unit/$*-small.build.log
 
 include dv/sim.mk
 
