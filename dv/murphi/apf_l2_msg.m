@@ -3,7 +3,8 @@ const
   PORT_COUNT: 2;
   ID_COUNT: 2;               -- IDs a port
   REQUEST_LIMIT: 3;          -- outstanding requests of both ports together
-  LINE_COUNT: 3;             -- every line maps to the one set
+  LINE_COUNT: 4;             -- every line maps to the one set
+  ENGINE_LINE_COUNT: 3;      -- lines in use while the engine is attached
   WAY_COUNT: 2;
   MSHR_COUNT: 2;
   TARGET_COUNT: 2;
@@ -21,9 +22,9 @@ type
   Way: scalarset(WAY_COUNT);
   Mshr: scalarset(MSHR_COUNT);
   WbEntry: scalarset(WB_ENTRY_COUNT);
-  -- Data is kept relative to the line's latest write: 0 is the latest value and 1 the
+  -- Data is kept relative to the line's latest write, 0 being the latest value and 1 the
   -- other one. Two values are enough to tell a lost or stale write, and a write-back of
-  -- a new value flips every copy of the line, so no state differs by naming alone.
+  -- a new value flips every copy of the line, so no two states differ by naming alone.
   Value: 0..1;
   TargetIndex: 0..TARGET_COUNT - 1;
   TargetCount: 0..TARGET_COUNT;
@@ -54,6 +55,7 @@ type
     line: Line;
     prefetch: boolean;                  -- prefetch kind and mark, cleared by a late merge
     owes: boolean;                      -- owes a fill done
+    discard: boolean;                   -- owed one from before an engine reset
     filling: boolean;                   -- its fill waits for a write-back entry
     count: TargetCount;
     target: array[TargetIndex] of Target;
@@ -109,6 +111,12 @@ type
   end;
 
 var
+  -- SETUP
+  -- The L2 runs either with the engine on three lines, or alone on four lines, which a
+  -- dirty victim needs to find every write-back entry or data slot taken.
+  withEngine: boolean;
+  usable: array[Line] of boolean;
+
   -- UPSTREAM AND ENGINE
   request: array[Port] of array[Id] of Request;
   inFlight: array[Line] of boolean;
@@ -278,6 +286,11 @@ begin
     if readData[m].valid & readData[m].buffered then count := count + 1; endif;
   endfor;
   return count;
+end;
+
+function Draining(): boolean;
+begin
+  return exists m: Mshr do mshr[m].valid & mshr[m].discard endexists;
 end;
 
 function Intake(): boolean;
@@ -512,6 +525,7 @@ begin
       mshr[m].line := x;
       mshr[m].prefetch := false;
       mshr[m].owes := false;
+      mshr[m].discard := false;
       mshr[m].filling := false;
       mshr[m].count := 1;
       mshr[m].target[0].port := p;
@@ -622,6 +636,7 @@ begin
         mshr[m].line := x;
         mshr[m].prefetch := true;
         mshr[m].owes := true;
+        mshr[m].discard := false;
         mshr[m].filling := false;
         mshr[m].count := 0;
         SendRead(m, x, true);
@@ -638,8 +653,16 @@ begin
 end;
 
 -- START
+ruleset engine: boolean do
 startstate "reset"
+var lines: 0..LINE_COUNT;
 begin
+  withEngine := engine;
+  lines := 0;
+  for x: Line do
+    usable[x] := !engine | lines < ENGINE_LINE_COUNT;
+    if usable[x] then lines := lines + 1; endif;
+  endfor;
   for p: Port do
     for i: Id do
       undefine request[p][i];
@@ -677,11 +700,12 @@ begin
   flush := FLUSH_IDLE;
   undefine walked;
 end;
+end;
 
 -- UPSTREAM PORTS
 ruleset p: Port; i: Id; x: Line do
   rule "read"
-    !request[p][i].busy & Intake() & !OwnWriteback(p, x)
+    usable[x] & !request[p][i].busy & Intake() & !OwnWriteback(p, x)
   ==>
   begin
     request[p][i].busy := true;
@@ -696,7 +720,7 @@ end;
 -- A write-back always carries a new value, because rewriting the latest one shows nothing.
 ruleset p: Port; i: Id; x: Line do
   rule "write-back"
-    !request[p][i].busy & Intake() & !OwnWriteback(p, x) & !OwnRead(p, x)
+    usable[x] & !request[p][i].busy & Intake() & !OwnWriteback(p, x) & !OwnRead(p, x)
   ==>
   begin
     request[p][i].busy := true;
@@ -710,7 +734,8 @@ end;
 -- PREFETCH PORT
 ruleset x: Line; l: Level do
   rule "prefetch taken"
-    !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE
+    withEngine & usable[x] & !inFlight[x] & !prefetchQueue.valid & flush = FLUSH_IDLE
+    & !Draining()
     & InFlightCount() < ENGINE_CAP
   ==>
   begin
@@ -728,6 +753,25 @@ begin
   Prefetch();
 end;
 
+-- The engine forgets its prefetches. Queued ones are removed and owed fill dones are
+-- discarded, and the port waits until the MSHRs that owed one have filled.
+rule "engine reset"
+  withEngine
+==>
+begin
+  for x: Line do
+    inFlight[x] := false;
+  endfor;
+  undefine prefetchQueue;
+  prefetchQueue.valid := false;
+  for m: Mshr do
+    if mshr[m].valid & mshr[m].owes then
+      mshr[m].owes := false;
+      mshr[m].discard := true;
+    endif;
+  endfor;
+end;
+
 rule "prefetch aged out"
   prefetchQueue.valid
 ==>
@@ -737,7 +781,7 @@ begin
   prefetchQueue.valid := false;
 end;
 
--- RETRY QUEUE
+-- RETRY ISSUE
 ruleset k: RetryIndex do
   rule "retry read"
     OldestEligible(k) & request[retry[k].port][retry[k].id].op = READ
