@@ -34,7 +34,7 @@ endef
 # L2 UNITS
 # Until the L2 has its top, each unit is checked as its own top. The L2 units use few of the
 # shared packages' parameters, so UNUSEDPARAM is off in their lint.
-L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter regs
+L2_UNITS := tag_ram state_rf data_ram obs_queue event_merge mem_arbiter regs retry pfq
 L2_ARRAYS := tag_ram state_rf data_ram
 L2_MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_256x256.lib \
   fakeram_256x64.lib fakeram7_256x32.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
