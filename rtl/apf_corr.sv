@@ -126,18 +126,23 @@ module apf_corr
     return result;
   endfunction
 
+  // Way 0 was trained longer ago than way 1, counted back from the training count
+  function automatic logic older_first(input ways_t entries, input logic [CorrStampW-1:0] count);
+    logic [CorrWays-1:0][CorrStampW-1:0] age;
+    for (int w = 0; w < CorrWays; w++) age[w] = count - entries.way[w].stamp;
+    return age[0] > age[1];
+  endfunction
+
   // Training write of P: its own entry, way 0 first, else the invalid or older way, way 1 on a tie
   function automatic update_t update_of(input ways_t entries, input keys_t keys,
                                         input logic [LineW-1:0] line,
-                                        input logic [CorrStampW-1:0] count);
+                                        input logic [CorrStampW-1:0] count, input logic older);
     update_t result;
     logic [CorrWays-1:0] match;
     logic [CorrWays-1:0] repeated;
-    logic [CorrWays-1:0][CorrStampW-1:0] age;
     match = way_hits(entries, keys);
     for (int w = 0; w < CorrWays; w++) begin
       repeated[w] = entries.way[w].succ0 == line;
-      age[w] = count - entries.way[w].stamp;
     end
 
     if (|match) begin
@@ -147,7 +152,7 @@ module apf_corr
     end else if (!entries.way[1].valid) begin
       result.way = 1'b1;
     end else begin
-      result.way = !(age[0] > age[1]);
+      result.way = !older;
     end
 
     result.entry = entries.way[result.way];
@@ -318,14 +323,15 @@ module apf_corr
   // TRAINING COUNT
   logic train_slot_q;  // the slot is a training write
   logic [CorrStampW-1:0] count_q;
+  logic [CorrStampW-1:0] count_next;
+
+  assign count_next = flush ? '0 : count_q + CorrStampW'(train_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_count
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (flush) begin
-      count_q <= '0;
-    end else if (train_slot_q) begin
-      count_q <= count_q + 1'b1;
+    end else begin
+      count_q <= count_next;
     end
   end
 
@@ -350,7 +356,8 @@ module apf_corr
   ways_t read_data_q;  // raw read data, for the prediction and the far write
   ways_t held_q;  // entries of the last line in the history, with that access's write applied
 
-  assign adjacent_write = update_of(held_q, work_s1_q.past, work_s1_q.access.line, count_q);
+  assign adjacent_write = update_of(held_q, work_s1_q.past, work_s1_q.access.line, count_q,
+                                   older_first(held_q, count_q));
 
   always_comb begin : p_slot
     ram_req    = '0;
@@ -408,14 +415,18 @@ module apf_corr
 
   // FAR WRITE
   // The entries of P return one cycle before the write, so the write and its way are formed in
-  // the slot from the registered read data. Only the way chosen is enabled.
+  // the slot from the registered read data. Only the way chosen is enabled. The ages are compared
+  // when the read data is registered, against the count the write slot will have, because the
+  // subtract and compare in the write slot would sit ahead of the way select.
   update_t far_write;
+  logic far_older_q;
   logic [CorrWays-1:0] far_match;
   logic far_hit;
   logic [CorrWays-1:0] table_req;
   entry_t table_wdata;
 
-  assign far_write = update_of(read_data_q, work_s3_q.past, work_s3_q.access.line, count_q);
+  assign far_write = update_of(read_data_q, work_s3_q.past, work_s3_q.access.line, count_q,
+                               far_older_q);
   assign far_match = way_hits(read_data_q, work_s3_q.past);
   assign far_hit   = |far_match;
 
@@ -466,7 +477,10 @@ module apf_corr
   end
 
   always_ff @(posedge clk_i) begin : p_read_data
-    if (read_q) read_data_q <= ram_rdata;
+    if (read_q) begin
+      read_data_q <= ram_rdata;
+      far_older_q <= older_first(ram_rdata, count_next);
+    end
     for (int w = 0; w < CorrWays; w++) begin
       if (capture) held_q.way[w] <= capture_write[w] ? table_wdata : ram_rdata.way[w];
     end
@@ -547,6 +561,12 @@ module apf_corr
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_adjacent || write_far) && !$past(
       flush
   ) |-> train_slot_q && ram_we_q && (far_slot_q == write_far));
+
+  // The far write follows its read, so the registered age compare is the write slot's own.
+  a_far_read_before :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) far_slot_q && train_slot_q |-> $past(
+      read_q
+  ) && (far_older_q == older_first(read_data_q, count_q)));
 
   a_no_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
