@@ -1150,8 +1150,9 @@ Tests
    * - ``l2_engine_reset_drain`` (L2-6)
      - A prefetch that misses, an engine reset and its fill: no fill done,
        one discard counted, the line marked. Then three engine resets in
-       random traffic with the drain shown in ``STATUS``, requests taken
-       during it, and a prefetch presented in the first cycle after the reset
+       random traffic, the first longer than a memory read with responses
+       during it, each with ``STATUS`` read after it and a prefetch presented
+       in the first cycle after it
    * - ``l2_retry_throughput`` (L2-7)
      - Two read hits a cycle to different banks with ``RetryWaiting`` reads
        waiting in every bank's retry queue on a full MSHR

@@ -2,7 +2,6 @@
 // prefetch port waits for the drain, and demand traffic goes on.
 task automatic test_l2_engine_reset_drain();
   logic [31:0] value;
-  longint taken_before;
   line_t first = line_at(3, 99, 'h900);
   line_t single = line_at(0, 77, 'h1600);
 
@@ -35,16 +34,20 @@ task automatic test_l2_engine_reset_drain();
   memory.read_latency_max = 300;
   keep_log = 0;
   for (int round = 0; round < 3; round++) begin
+    longint responses_before;
     wait_cycles(rng.range(800, 1500));
     wait_prefetches_held(1);
-    taken_before = req_taken_of[0] + req_taken_of[1];
+    responses_before = upstream[0].response_count + upstream[1].response_count;
 
-    // a prefetch presented in the first cycle after the reset ends
+    // a prefetch presented in the first cycle after the reset ends. The first reset is longer
+    // than a memory read, so that demand responses must come during it.
     @(negedge clk);
     pf_rst_ni = 0;
     prefetcher.random_on = 0;
     prefetcher.clear();
-    wait_cycles(rng.range(0, 5));
+    wait_cycles(round == 0 ? memory.read_latency_max + 100 : rng.range(0, 5));
+    if (round == 0 && upstream[0].response_count + upstream[1].response_count == responses_before)
+      test_fail("no response during the engine reset");
     prefetcher.prefetch(first + LineW'(round), FillL2, EngCorr);
     engine_release_next = 1;
     @(negedge clk);
@@ -54,8 +57,6 @@ task automatic test_l2_engine_reset_drain();
     // the model checks the drain bit of each STATUS read
     reg_read(RegStatus, value);
     while (prefetcher.valid_next) @(negedge clk);
-    if (req_taken_of[0] + req_taken_of[1] == taken_before)
-      test_fail("no request taken during the drain");
     prefetcher.random_on = 1;
   end
   stop_random();
