@@ -157,6 +157,7 @@ module apf_l2_tb_top;
 
   // PORT LOG
   function automatic void log_ports();
+    if (!pf_rst_ni) $display("%0d engine reset", cycle);
     for (int port = 0; port < NumPorts; port++) begin
       if (req_valid[port] && req_ready[port])
         $display("%0d req %0d %s id %02h addr %h", cycle, port, req[port].op.name(), req[port].id,
