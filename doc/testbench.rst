@@ -1222,32 +1222,47 @@ Figures
 ~~~~~~~
 
 Each figure test prints a line starting with ``figure:`` and fails when the
-specification's target is missed.
+specification's target is missed. The measured column comes from ``make
+l2-tests`` on the first complete L2 RTL, at full size.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
      - Target
+     - Measured
      - Test
    * - Read hit latency, request transfer to valid response, hits that meet
        no other op
      - at most 8 cycles
+     - 8 cycles for every hit
      - ``l2_hit_latency``
    * - Read hits taken a cycle, port 0 to one bank and port 1 to another
      - 2
+     - 2.00
      - ``l2_two_hits``
    * - The same with four retry entries waiting in each bank
      - 2
+     - 2.00
      - ``l2_retry_throughput``
    * - Memory reads outstanding at once
      - 64
+     - 64
      - ``l2_misses_in_flight``
-   * - Memory reads outstanding during a dirty sweep
-     - 64 at most
+   * - Misses in flight during a dirty sweep, from memory read request to
+       response
+     - 64
+     - 64 at most, 62.2 on average (memory reads outstanding 63 at most,
+       59.7 on average)
      - ``l2_dirty_sweep``
+   * - Prefetch memory reads a cycle with the prefetch port always valid, and
+       read hit latency beside them
+     - none
+     - 0.42 a cycle with 0.94 events a cycle, hits up to 27 cycles
+     - ``l2_event_rate``
 
-None of them has been measured on the L2's RTL yet.
+The hit latency meets its target with no cycle to spare, one cycle more than
+the seven that the specification's pipeline description gives.
 
 Running
 ~~~~~~~
