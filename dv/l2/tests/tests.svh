@@ -20,6 +20,7 @@
 `include "l2_prefetch_marks.svh"
 `include "l2_prefetch_age.svh"
 `include "l2_model_cases.svh"
+`include "l2_flush_cases.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -56,6 +57,7 @@ task automatic run_test(input string name);
     "l2_prefetch_error_fill": test_l2_prefetch_error_fill();
     "l2_wb_meets_fill": test_l2_wb_meets_fill();
     "l2_install_spacing": test_l2_install_spacing();
+    "l2_flush_cases": test_l2_flush_cases();
     "l2_random": test_l2_random();
     "l2_random_conflict": test_l2_random_conflict();
     "l2_random_errors": test_l2_random_errors();
