@@ -2,7 +2,6 @@
 // flush with prefetches queued, and a counter clear in mid-traffic
 task automatic test_l2_flush_cases();
   logic [31:0] value;
-  longint start;
   line_t line = line_at(2, 90, 'h1800);
 
   // during the sweep: the flush waits for it
@@ -18,12 +17,16 @@ task automatic test_l2_flush_cases();
   upstream[0].write_back(line, rng.data());
   wait_done();
   reg_write(RegCmd, CmdFlush);
-  start = cycle;
-  wait_cycles(100);
+  wait_cycles(Cfg.SetsPerBank * Cfg.Ways / 4);
+  reg_read(RegStatus, value);
+  if (!(value & StatusFlushBusy)) test_fail("the flush ended within a quarter of its walk");
   reg_write(RegCmd, CmdFlush);
   do reg_read(RegStatus, value); while (value & StatusFlushBusy);
-  if (cycle - start > 2 * Cfg.SetsPerBank * Cfg.Ways)
-    test_fail($sformatf("two flush commands took %0d cycles", cycle - start));
+  for (int poll = 0; poll < 20; poll++) begin
+    wait_cycles(Cfg.SetsPerBank * Cfg.Ways / 10);
+    reg_read(RegStatus, value);
+    if (value & StatusFlushBusy) test_fail("a flush command during a flush started another flush");
+  end
 
   // an engine reset during a flush, with prefetches waiting at the port and in the queues
   random_setup(200, 16, 300, 800, 0, 10);
