@@ -1180,6 +1180,10 @@ Tests
        eviction reports evicted unused and writes the data back
    * - ``l2_flush_mid_traffic``
      - Two flushes in random traffic, each at least a whole walk long
+   * - ``l2_flush_cases``
+     - A flush command during the sweep waits for it, a second command
+       during a flush starts no second flush, an engine reset during a flush
+       in random traffic, and a counter clear in mid-traffic
    * - ``l2_flush_waiting_install``, ``l2_flush_waits_for_acks``,
        ``l2_walk_one_data_slot``, ``l2_writeback_meets_mshr``,
        ``l2_read_meets_wb_entry``, ``l2_retry_wakes_on_fill``,
