@@ -1150,8 +1150,9 @@ Tests
    * - ``l2_engine_reset_drain`` (L2-6)
      - A prefetch that misses, an engine reset and its fill: no fill done,
        one discard counted, the line marked. Then three engine resets in
-       random traffic with the drain shown in ``STATUS``, requests taken
-       during it, and a prefetch presented in the first cycle after the reset
+       random traffic, the first longer than a memory read with responses
+       during it, each with ``STATUS`` read after it and a prefetch presented
+       in the first cycle after it
    * - ``l2_retry_throughput`` (L2-7)
      - Two read hits a cycle to different banks with ``RetryWaiting`` reads
        waiting in every bank's retry queue on a full MSHR
@@ -1179,6 +1180,10 @@ Tests
        eviction reports evicted unused and writes the data back
    * - ``l2_flush_mid_traffic``
      - Two flushes in random traffic, each at least a whole walk long
+   * - ``l2_flush_cases``
+     - A flush command during the sweep waits for it, a second command
+       during a flush starts no second flush, an engine reset during a flush
+       in random traffic, and a counter clear in mid-traffic
    * - ``l2_flush_waiting_install``, ``l2_flush_waits_for_acks``,
        ``l2_walk_one_data_slot``, ``l2_writeback_meets_mshr``,
        ``l2_read_meets_wb_entry``, ``l2_retry_wakes_on_fill``,
@@ -1221,32 +1226,47 @@ Figures
 ~~~~~~~
 
 Each figure test prints a line starting with ``figure:`` and fails when the
-specification's target is missed.
+specification's target is missed. The measured column comes from ``make
+l2-tests`` on the first complete L2 RTL, at full size.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
      - Target
+     - Measured
      - Test
    * - Read hit latency, request transfer to valid response, hits that meet
        no other op
      - at most 8 cycles
+     - 8 cycles for every hit
      - ``l2_hit_latency``
    * - Read hits taken a cycle, port 0 to one bank and port 1 to another
      - 2
+     - 2.00
      - ``l2_two_hits``
    * - The same with four retry entries waiting in each bank
      - 2
+     - 2.00
      - ``l2_retry_throughput``
    * - Memory reads outstanding at once
      - 64
+     - 64
      - ``l2_misses_in_flight``
-   * - Memory reads outstanding during a dirty sweep
-     - 64 at most
+   * - Misses in flight during a dirty sweep, from memory read request to
+       response
+     - 64
+     - 64 at most, 62.2 on average (memory reads outstanding 63 at most,
+       59.7 on average)
      - ``l2_dirty_sweep``
+   * - Prefetch memory reads a cycle with the prefetch port always valid, and
+       read hit latency beside them
+     - none
+     - 0.42 a cycle with 0.94 events a cycle, hits up to 27 cycles
+     - ``l2_event_rate``
 
-None of them has been measured on the L2's RTL yet.
+The hit latency meets its target with no cycle to spare, one cycle more than
+the seven that the specification's pipeline description gives.
 
 Running
 ~~~~~~~
