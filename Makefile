@@ -73,7 +73,7 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test l2-model-test unit smoke-small l2-tests top-tests
+test: model-test l2-model-test unit smoke-small l2-tests sys-tests top-tests
 
 top-tests: sim-run
 
@@ -144,6 +144,7 @@ $(BUILD)/l2_unit/mshr-small/sim: dv/l2/unit/apf_l2_mshr_tb.sv $(L2_RTL) Makefile
 
 include dv/sim.mk
 include dv/l2/tb/l2_sim.mk
+include dv/sys/sys.mk
 
 # FORMAL
 FORMAL_PROOFS := issue feedback train burst

@@ -1261,3 +1261,151 @@ passed, M failed``, and fails on a failure that ``known_failing.txt`` does not
 list. ``make test`` depends on it. ``make l2-test TESTS="l2_smoke l2_random"``
 runs the named tests only, and ``+port_log`` prints every transfer, event,
 observation and APB access with its cycle.
+
+System test
+-----------
+
+The system test attaches ``apf_top`` to ``apf_l2_top``. The L2's training
+lanes drive the engine's training port, the engine's issue port drives the
+L2's prefetch port and the L2's feedback drives the engine's feedback port.
+The engine's reset is the L2's ``pf_rst_ni``, and the mesh load is 0. Behind
+the L2 sits the L2 testbench's memory model with a fixed read latency of 60
+cycles, returning the oldest due read first. Both blocks keep their reset
+configuration (every engine enabled, cap 48) unless a test says otherwise.
+Every run starts from a reset of the whole system, so the L2 is empty and the
+engine untrained, and it waits for both table sweeps before the first read.
+
+The upstream side replays a kernel trace as the L1's miss stream. The core
+follows the rules of the core model above (two instructions a cycle, a window
+of 128, loads waiting on their producer) on 2 MiB pages. Each load looks up a
+32 KiB, 8-way LRU L1. A miss sends one read with the load's PC and byte
+address, a load of a line already missing waits for that read, and at most 16
+lines miss at once. Reads leave in program order, each to the first request
+port with nothing waiting, so that one port's backpressure cannot let the
+other run ahead. The synthetic streams use the same path with one PC and a
+fixed spacing.
+
+The figures are counted from what the L2 reports. Its counters are read over
+APB once the system has been idle for 64 cycles, and first uses are counted
+from the feedback events. Coverage is (first uses + late merges) over the read
+misses of the same stimulus with the engine's global enable cleared, accuracy
+is (first uses + late merges) over prefetches taken, and timeliness is first
+uses over (first uses + late merges). At the end of every run the test checks
+that the L2 took exactly the prefetches the engine issued, that every one got
+its fill done, that the late merge events match the L2's counter, that the L2
+holds nothing and the engine shows nothing in flight, and that the engine saw
+no spurious fill done. Assertions check the issue handshake, the training
+lanes and the response handshakes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``sys_unit_stride``
+     - ``array_sweep`` against the targets (coverage 90%, accuracy 80%,
+       timeliness 80%)
+   * - ``sys_const_stride``
+     - ``struct_stride_96`` and ``struct_stride_160`` against the same
+       targets
+   * - ``sys_struct_strides``
+     - ``struct_stride_24``, ``struct_stride_48`` and ``struct_stride_80``
+       against the same targets
+   * - ``sys_list_walk``
+     - ``list_walk_2048`` with the core held between the passes until the
+       system is idle, second-pass coverage against 50%, and a baseline
+       second pass that misses on at least 90% of the nodes
+   * - ``sys_strides_banks``
+     - 1,024 reads at strides of 4, 8 and 16 lines, one every 8 cycles, with
+       the prefetches each bank took (every bank at least half its share)
+       and the coverage, accuracy and timeliness targets. The same streams
+       with two reads in one cycle every 16 cycles are reported without a
+       target.
+   * - ``sys_event_rate``
+     - 8,192 lines at unit stride, one read every 3 and every 4 cycles, with
+       the stride engine static at distance 64 and degree 8 so that it can
+       lead the stream. A flush at the end must report the use or eviction
+       of every filled prefetch, and no read may wait at a port longer in all
+       than without the engine.
+   * - ``sys_event_limit``
+     - The same at one read every 2 cycles, the specification's limit of one
+       filled prefetch every two cycles
+
+The ports do not show why a read waits, so a wait beyond the run without the
+engine is charged to the engine's traffic, event space included. The latency
+of reads of prefetched lines is printed as well, but it is not checked,
+because conflicts with fills and retries in the bank also delay it.
+
+Two reads taken in one cycle reach the engine in bank order, because the
+observation queue takes the banks' observations bank 0 first. A stride pair
+can therefore arrive reversed, and the stride engine then loses confidence.
+This is why ``sys_strides_banks`` spaces its reads and reports the paired
+streams apart.
+
+The figures of the last run, all from ``make sys-tests``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Target
+     - Measured
+     - Test
+   * - ``array_sweep``
+     - 90%, 80%, 80%
+     - coverage 100.0%, accuracy 99.8%, timeliness 100.0%
+     - ``sys_unit_stride``
+   * - ``struct_stride_96``
+     - 90%, 80%, 80%
+     - 99.9%, 99.8%, 74.7% (missed)
+     - ``sys_const_stride``
+   * - ``struct_stride_160``
+     - 90%, 80%, 80%
+     - 99.8%, 99.5%, 57.7% (missed)
+     - ``sys_const_stride``
+   * - ``struct_stride_24``, ``_48``, ``_80``
+     - 90%, 80%, 80%
+     - 100.0%, 99.8%, 99.9%; 100.0%, 99.9%, 99.9%; 99.9%, 99.8%, 78.9%
+       (timeliness of ``_80`` missed)
+     - ``sys_struct_strides``
+   * - ``list_walk_2048``, second pass
+     - 50%
+     - 99.2% (2,031 prefetch hits over 2,048 baseline misses, none late)
+     - ``sys_list_walk``
+   * - Strides of 4, 8 and 16 lines
+     - 90%, 80%, 80%
+     - 99.6%, 98.4%, 98.8% at each stride, prefetches taken by bank 259,
+       259, 259, 260. Paired reads: timeliness 21.0%, 21.7%, 28.9% (no
+       target)
+     - ``sys_strides_banks``
+   * - Unit stride, one read every 3 and 4 cycles
+     - no wait beyond the run without the engine
+     - 0.330 and 0.248 covered lines a cycle, 0.662 and 0.498 events a
+       cycle, no read waiting at a port, no event lost, prefetch hits
+       answered in 8.1 and 8.0 cycles on average (worst 17 and 14)
+     - ``sys_event_rate``
+   * - Unit stride, one read every 2 cycles
+     - no wait beyond the run without the engine
+     - 0.042 covered lines a cycle, 0.394 events a cycle, reads waiting
+       25,095 read-cycles against none without the engine, 24,693 retries,
+       no event lost (missed)
+     - ``sys_event_limit``
+
+On the constant strides the misses are in timeliness alone. About 4,140
+reads of each of ``struct_stride_80``, ``_96`` and ``_160`` late-merge, about
+one epoch of accesses. The reset level leads a line every 4.5 cycles by less
+than a prefetch takes through the L2 to memory and back, and the engine's
+level rises only at the end of the first epoch. At one read every 2 cycles the
+engine never gets ahead of the stream, and its prefetches (7,002 of 7,963
+dropped) and the demand reads compete for the MSHRs. The failing tests are
+listed in ``dv/sys/known_failing.txt``.
+
+``make sys-build`` builds ``build/sys/obj/Vapf_sys_tb_top`` from
+``rtl/apf.f`` and the L2's own files, linked with the trace reader and the L2
+reference model, whose initial line values the memory model uses. ``make
+sys-tests`` runs every line of ``dv/sys/list.txt`` through
+``dv/tb/run_tests.py``, ends with the line ``N passed, M failed`` and fails on
+a failure that ``dv/sys/known_failing.txt`` does not list. ``make test``
+depends on it. ``make sys-test TESTS=sys_list_walk`` runs the named tests
+only, and ``+port_log`` prints every transfer between the blocks with its
+cycle. The whole list takes about two minutes with two jobs.
