@@ -1393,9 +1393,13 @@ The figures of the last run, all from ``make sys-tests``:
 
 On the constant strides the misses are in timeliness alone. About 4,140
 reads of each of ``struct_stride_80``, ``_96`` and ``_160`` late-merge, about
-one epoch of accesses. The reset level leads a line every 4.5 cycles by less
-than a prefetch takes through the L2 to memory and back, and the engine's
-level rises only at the end of the first epoch. At one read every 2 cycles the
+one epoch of accesses. On ``struct_stride_96`` in the first epoch a
+prefetch is taken at the L2's port a median 59 cycles before the demand read
+of its line, and a prefetch takes 77 cycles from that port to its fill done
+(60 of them in memory). Once the level rises at the end of the first epoch the
+lead is 131 cycles and almost no read is late. The engine testbench's L2 model
+sees the same trace without the L2's pipeline and observation delay, which is
+why the engine alone meets the target. At one read every 2 cycles the
 engine never gets ahead of the stream, and its prefetches (7,002 of 7,963
 dropped) and the demand reads compete for the MSHRs. The failing tests are
 listed in ``dv/sys/known_failing.txt``.
