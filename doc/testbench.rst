@@ -1398,10 +1398,11 @@ prefetch is taken at the L2's port a median 59 cycles before the demand read
 of its line, and a prefetch takes 77 cycles from that port to its fill done
 (60 of them in memory). Once the level rises at the end of the first epoch the
 lead is 131 cycles and almost no read is late. The engine testbench's L2 model
-sees the same trace without the L2's pipeline and observation delay, which is
-why the engine alone meets the target. At one read every 2 cycles the
-engine never gets ahead of the stream, and its prefetches (7,002 of 7,963
-dropped) and the demand reads compete for the MSHRs. The failing tests are
+sees the same trace without the L2's pipeline and observation delay, which we
+take to be why the engine alone meets the target. At one read every 2 cycles the
+engine never gets ahead of the stream. Most of its prefetches are dropped
+(7,002 of 7,963), and the retries (24,693, none without the engine) suggest
+that they and the demand reads compete for the MSHRs. The failing tests are
 listed in ``dv/sys/known_failing.txt``.
 
 ``make sys-build`` builds ``build/sys/obj/Vapf_sys_tb_top`` from
