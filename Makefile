@@ -74,7 +74,7 @@ elab:
 
 # TESTS
 # The top-level tests run last so that the summary line of run_tests.py ends the output.
-test: model-test l2-model-test unit smoke-small l2-tests top-tests
+test: model-test l2-model-test unit smoke-small l2-tests sys-tests top-tests
 
 top-tests: sim-run
 
@@ -156,6 +156,7 @@ $(L2_SMALL_UNITS:%=$(BUILD)/l2_unit/%/sim): $(BUILD)/l2_unit/%-small/sim: dv/l2/
 
 include dv/sim.mk
 include dv/l2/tb/l2_sim.mk
+include dv/sys/sys.mk
 
 # FORMAL
 FORMAL_PROOFS := issue feedback train burst
