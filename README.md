@@ -168,7 +168,7 @@ failing endpoint, and these worst slacks per unit, every one above the 261 ps
 ### Layout
 
 `make pnr` places and routes the reduced build (`APF_SMALL`) on ASAP7 at
-575 MHz. The whole reduced build synthesizes to 156,521 cells, past the
+575 MHz. The whole reduced build synthesizes to 160,484 cells, past the
 40,000 above which the requirements let the layout run at reduced sizes or
 unit by unit, so we run it unit by unit at the reduced sizes. Each unit is
 the top of its own run (`make pnr UNIT=stride` builds `apf_stride` in
@@ -180,31 +180,120 @@ which takes several hours and is left out of CI.
 
 Each run ends with a summary that fails on an unrouted net, a router DRC
 violation, a negative setup or hold slack at the slow (WC) or fast (BC)
-corner, or a missing report. The runs on the RTL of this version gave:
+corner, or a missing report. Every unit has been laid out:
 
 | Unit | Cells after synthesis | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time |
 |---|---|---|---|---|---|---|---|---|
 | apf_train | 16,520 | 19,148 of 19,148 | 0 | +269.0 ps | +32.5 ps | +762.0 ps | +33.2 ps | 89 min |
 | apf_stride | 22,714 | 23,280 of 23,280 | 0 | +56.3 ps | +39.1 ps | +696.4 ps | +29.1 ps | 96 min |
+| apf_stream | 8,309 | 8,296 of 8,296 | 0 | +307.1 ps | +21.5 ps | +820.8 ps | +39.0 ps | 20 min |
+| apf_spatial | 23,797 | 23,304 of 23,304 | 0 | +266.8 ps | +55.7 ps | +728.6 ps | +37.9 ps | 43 min |
+| apf_corr | 54,445 | 52,579 of 52,579 | 0 | +55.3 ps | +88.3 ps | +569.4 ps | +38.6 ps | 96 min |
 | apf_issue | 8,710 | 9,612 of 9,612 | 0 | +217.1 ps | +23.2 ps | +706.0 ps | +37.2 ps | 71 min |
+| apf_feedback | 24,883 | 26,811 of 26,811 | 0 | +213.0 ps | +39.4 ps | +954.9 ps | +31.0 ps | 30 min |
 | apf_regs | 13,424 | 16,686 of 16,686 | 0 | +186.4 ps | +32.8 ps | +606.5 ps | +38.9 ps | 54 min |
 
-Every run used 40% core utilization and a placement density of 0.55, four
-cores and two runs at a time, beside other builds, and met every check on the
-first run. The `apf_train` and `apf_issue` runs took RTL whose only later
-change is in comments. The other four units (`apf_stream`, `apf_spatial`,
-`apf_corr` and `apf_feedback`) have not completed `make pnr` on this version,
-so the release check is not complete. An `apf_feedback` run was stopped by the
-machine running out of memory in detailed routing, beside the full-size
-synthesis, and a second one was stopped unfinished for lack of time.
+Every run used 40% core utilization and a placement density of 0.55, three
+or four cores and two runs at a time, beside other builds. The `apf_stream`,
+`apf_spatial` and `apf_feedback` runs took the RTL of this version. The
+`apf_train` and `apf_issue` runs took RTL whose only later change is in
+comments, and `apf_stride` and `apf_regs` the RTL of this version before a
+parameter that they do not use was added to the package. The `apf_corr` run
+took the skewed table before its last change, which moved the far write's
+stamp compare into the cycle of its read (one more register), so it is not
+the RTL of this version and must be run again. Its first run was stopped by
+the machine running out of memory in detailed routing, beside the full-size
+synthesis, and the second, resumed from global routing on four cores alone,
+peaked at 17 GB. At 54,445 cells the reduced correlation engine is the
+largest unit, because its 64-entry table and history are flops.
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
 reset with every control output known, and a unit-stride sequence must give
 the prefetches that the stride rules give at the reset settings. It passed on
-this version (53 of 53 prefetches). The same test runs on the RTL under
+this version (160,484 cells, 53 of 53 prefetches). The same test runs on the RTL under
 Verilator (`make gate-rtl`), because Icarus does not read the package, and
 passed too.
+
+## L2 companion (apf_l2)
+
+`apf_l2` is the private L2 that the engine feeds, in the same repository and
+usable alone (`apf_l2_top`, file list `rtl/apf_l2.f`, package `apf_l2_pkg`,
+register header `sw/apf_l2_regs.h`). It is a 2 MiB, 16-way, write-back and
+write-allocate cache in four banks, non-blocking, with MSHRs that merge reads
+of one line, and it takes the engine's issue port into a prefetch queue and
+sends the engine its training lanes and feedback events. Its specification is
+`doc/l2_interface.rst`. Every unit is in RTL at its final top level, and the
+block is in development: the test failures below are open.
+
+```
+ request 0 ─► input queue ─┐                 ┌─► bank 0 ─┐
+ request 1 ─► input queue ─┼─► bank of line ─┼─► bank 1 ─┼─► return ─► response 0, 1
+ prefetch ──► prefetch queue of the bank ────┼─► bank 2 ─┤
+                                             └─► bank 3 ─┘
+ each bank: six-stage pipeline (A R C D E F), tag RAM, state regfile,
+            data RAM, MSHRs, write-back entries, retry queue, fill buffer
+ banks ─► memory arbiter ─► read request, write request ─► memory
+ memory ─► read data (to the bank of its ID), write ack ─► banks
+ banks ─► observation queue ─► training lanes 0, 1 ─► apf_top
+ banks ─► event merge ─► feedback (one event a cycle) ─► apf_top
+ APB4 ─► apf_l2_regs (enable, MSHR limit, age limit, flush, status, counters)
+```
+
+- Four banks selected by an XOR fold of line bits 9:0, 512 sets of 16 ways
+  each, tree pseudo-LRU, one op a bank a cycle.
+- 16 MSHRs a bank with 4 read targets, forwarding of allocations still in the
+  pipe, late merge, a programmable prefetch MSHR limit, and exactly one fill
+  done for every prefetch taken.
+- A retry queue that records what stopped each op and issues the oldest
+  eligible entry while its blocker is gone, 16 write-back entries and 4 data
+  slots a bank, a two-slot install, and a flush that writes back every dirty
+  line.
+- Prefetch queue with L2 fills and LLC-only hints, an age limit, event-space
+  backpressure and the engine-reset drain.
+- A reduced build under `APF_SMALL` (2 banks of 16 sets of 4 ways).
+
+`make lint` and `make elab` check the L2 at both builds, and `make test` runs
+its reference-model self-test (`l2-model-test`), its unit testbenches, its
+top-level tests against the C reference model (`l2-tests`) and the system test
+of `apf_top` attached to `apf_l2_top` (`sys-tests`). `make model` runs the two
+Murphi models of its ordering rules with rumur, outside CI. On this machine the
+message model explored 995,019 states in 119 s and the pipeline model
+2,518,648 states in 85 s, each with no error.
+
+| Measure | Target | Measured | Test |
+|---|---|---|---|
+| Read-hit latency, request transfer to response | at most 8 cycles | 8 cycles | l2_hit_latency |
+| Read hits a cycle, two ports to two banks | 2 | 2.00, also with 4 retries waiting in each bank | l2_two_hits, l2_retry_throughput |
+| Misses in flight | 64 | 64 | l2_misses_in_flight |
+| Misses in flight, dirty sweep of 40,960 lines | 64 | 64 at most, 62.2 on average | l2_dirty_sweep |
+| System, unit stride (array_sweep) | 90%, 80%, 80% | 100.0%, 99.8%, 100.0% | sys_unit_stride |
+| System, struct strides of 24, 48, 80, 96 and 160 bytes: timeliness | 80% | 99.9%, 99.9%, 78.9%, 74.7%, 57.7% (coverage and accuracy 99.5% or more) | sys_struct_strides, sys_const_stride |
+| System, list walk, second pass | 50% | 99.2% | sys_list_walk |
+| System, strides of 4, 8 and 16 lines | none | 99.6% coverage each, prefetches taken by bank 259, 259, 259, 260 | sys_strides_banks |
+| System, covered lines at one read every 3 cycles | none | 0.330 a cycle, 0.662 events a cycle, no read waiting | sys_event_rate |
+
+Known issues of the L2:
+
+- A prefetch taken two to four cycles before a one-cycle engine reset keeps
+  its fill-done debt, and its fill done is sent after the reset
+  (`l2_engine_reset_drain`, a design bug, listed as failing).
+- The reference model flags a hit on a line whose write-back was taken before
+  an older dirty copy was evicted and installed after that eviction's ack
+  (`l2_random_conflict`, a fault of the model, listed as failing).
+- With the engine attached, struct strides of 80, 96 and 160 bytes miss the
+  80% timeliness target (`sys_struct_strides`, `sys_const_stride`, listed as
+  failing). About 4,140 reads of each trace late-merge in the first epoch,
+  where a prefetch reaches the L2 a median 59 cycles before its demand and
+  takes 77 cycles to fill.
+- At one unit-stride read every 2 cycles with the engine attached, reads wait
+  25,095 read-cycles at the ports and 7,002 of 7,963 prefetches are dropped,
+  against no wait without the engine (`sys_event_limit`, listed as failing).
+- Reads of two ports taken in one cycle are observed bank 0 first, so the
+  engine can see a pair reversed, and timeliness on such a stride stream
+  falls to 21% (`sys_strides_banks`, no target).
+- The L2 has no mutant rows and no formal proofs yet, its coverage is not
+  measured, and it has not been synthesized or laid out.
 
 ## Known issues
 
@@ -264,7 +353,6 @@ Each line is a known gap of this version and its reason.
   and single steps. The hold, the backoff range and the decay floor of the
   level rules are concurrent assertions in apf_feedback that run in
   simulation, not proofs.
-- `make pnr` has laid out four of the eight units on this version
-  (`apf_train`, `apf_stride`, `apf_issue`, `apf_regs`, all clean).
-  `apf_stream`, `apf_spatial`, `apf_corr` and `apf_feedback` have not
-  completed a layout on this version.
+- The layout of `apf_corr` took the RTL before the last change of this
+  version (the far write's stamp compare moved into the cycle of its read),
+  so the layout check of the release is not complete until it is run again.
