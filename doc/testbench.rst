@@ -788,43 +788,6 @@ two recent-issue entries, burst FIFOs of two), holds the reset in the first
 cycle and leaves every other input free. The assumptions are the port rules
 of the interface specification, the register ranges and the few bounds given
 below.
-Coverage
---------
-
-``make coverage`` measures the design with Verilator's line coverage, which
-counts every block and both arms of every ``if``, ``case`` and conditional
-operator, so the line figures below are blocks and the branch figures are
-arms. Only ``rtl/`` is measured (``dv/coverage/apf_cov.vlt`` turns coverage off
-for the testbench). The target builds its own top-level testbench and unit
-testbenches under ``build/cov/``, runs every line of ``list.txt`` and the five
-unit testbenches with a data file each, merges them with
-``verilator_coverage`` and prints, for each file under ``rtl/``, the hit and
-total counts of lines and branches. A point counts as hit when any instance of
-its module hit it in any run. The merged data, the lcov file and the annotated
-sources are left in ``build/cov/``.
-
-The target fails when any figure, per file or in total, is under 90%, when a
-cover point was never hit or is missing from the data, or when an exclusion
-no longer matches its source line. A failing test does not stop it. Its data file is written when it stops
-(``$fatal`` would otherwise skip the write), so it counts up to its failure,
-and the report lists every failing run. The runs named in
-``dv/coverage/skip.txt`` are left out, each with its reason, and the report
-lists them too. ``COV_JOBS`` (4) sets the parallel runs, and ``COV_LIST``
-(``dv/tests/list.txt``) the list.
-
-Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, source text,
-points and reason. They fall into four groups:
-
-* the arm of an ``if`` whose arm is a ``return`` inside a function, which
-  Verilator 5.052 never counts;
-* saturation of the per-epoch counts, which an epoch of at most 65,536
-  accesses cannot reach;
-* the arms for engines that are not built;
-* checks under ``SYNTHESIS`` guards that only feed an assertion.
-
-The cover points are SystemVerilog ``cover property`` statements in monitors
-that ``dv/coverage/apf_cov_bind.sv`` binds into the design, so they are hit in
-the unit testbenches as well. The report adds each point over its instances.
 
 .. list-table::
    :header-rows: 1
@@ -910,6 +873,48 @@ The proofs do not cover the engines themselves. The burst proof takes the
 trigger line of each burst as given, so a wrong trigger line from an engine
 is left to the simulation against the reference model, and so is the rule
 that correlation candidates carry no region limit.
+
+Coverage
+--------
+
+``make coverage`` measures the design with Verilator's line coverage, which
+counts every block and both arms of every ``if``, ``case`` and conditional
+operator, so the line figures below are blocks and the branch figures are
+arms. Only ``rtl/`` is measured (``dv/coverage/apf_cov.vlt`` turns coverage off
+for the testbench). The target builds its own top-level testbench and unit
+testbenches under ``build/cov/``, runs every line of ``list.txt`` and the five
+unit testbenches with a data file each, merges them with
+``verilator_coverage`` and prints, for each file under ``rtl/``, the hit and
+total counts of lines and branches. A point counts as hit when any instance of
+its module hit it in any run. The merged data, the lcov file and the annotated
+sources are left in ``build/cov/``.
+
+The target fails when any figure, per file or in total, is under 90%, when a
+cover point was never hit or is missing from the data, or when an exclusion
+no longer matches its source line. A failing test does not stop it. Its data file is written when it stops
+(``$fatal`` would otherwise skip the write), so it counts up to its failure,
+and the report lists every failing run. The runs named in
+``dv/coverage/skip.txt`` are left out, each with its reason, and the report
+lists them too. ``COV_JOBS`` (4) sets the parallel runs, and ``COV_LIST``
+(``dv/tests/list.txt``) the list.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, source text,
+points and reason. They fall into four groups:
+
+* the arm of an ``if`` whose arm is a ``return`` inside a function, which
+  Verilator 5.052 never counts;
+* saturation of the per-epoch counts, which an epoch of at most 65,536
+  accesses cannot reach;
+* the arms for engines that are not built;
+* checks under ``SYNTHESIS`` guards that only feed an assertion.
+
+The cover points are SystemVerilog ``cover property`` statements in monitors
+that ``dv/coverage/apf_cov_bind.sv`` binds into the design, so they are hit in
+the unit testbenches as well. The report adds each point over its instances.
+
+.. list-table::
+   :header-rows: 1
+
    * - Point
      - Hit when
    * - ``u_cov_burst.c_desc_stride_4k``, ``_2m``
