@@ -899,13 +899,12 @@ lists them too. ``COV_JOBS`` (4) sets the parallel runs, and ``COV_LIST``
 (``dv/tests/list.txt``) the list.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, source text,
-points and reason. They fall into four groups:
+points and reason. They fall into three groups:
 
 * the arm of an ``if`` whose arm is a ``return`` inside a function, which
   Verilator 5.052 never counts;
 * saturation of the per-epoch counts, which an epoch of at most 65,536
   accesses cannot reach;
-* the arms for engines that are not built;
 * checks under ``SYNTHESIS`` guards that only feed an assertion.
 
 The cover points are SystemVerilog ``cover property`` statements in monitors
