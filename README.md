@@ -149,21 +149,27 @@ previous version, took 24 minutes.
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
 before placement, on data pins. The run on the RTL of this version gave
-520,056 cells and 93,376 um2 (about 25,400 um2 of it in the macros), no
+524,657 cells and 94,810 um2 (about 25,350 um2 of it in the macros), no
 failing endpoint, and these worst slacks per unit, every one above the 261 ps
 (15% of the period) that the release asks for:
 
 | Unit | Worst slack |
 |---|---|
-| apf_train | +555.1 ps |
-| apf_stride | +334.6 ps |
-| apf_stream | +355.8 ps |
-| apf_spatial | +414.0 ps |
-| apf_corr | +479.3 ps |
-| apf_issue | +544.3 ps |
-| apf_feedback | +607.9 ps |
-| apf_regs | +555.5 ps |
-| block outputs | +484.4 ps |
+| apf_train | +599.9 ps |
+| apf_stride | +373.4 ps |
+| apf_stream | +406.0 ps |
+| apf_spatial | +481.2 ps |
+| apf_corr | +351.1 ps |
+| apf_issue | +591.3 ps |
+| apf_feedback | +657.5 ps |
+| apf_regs | +616.6 ps |
+| block outputs | +486.8 ps |
+
+The first run of the skewed successor table gave the correlation engine
++13.0 ps, on a path from the training count through the far write's stamp
+compare and way select into the held entries. The compare now runs in the
+cycle that registers the far write's read data, against the count that the
+write slot will have.
 
 ### Layout
 
