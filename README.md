@@ -133,18 +133,16 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | gather kernel | none | 12.7% coverage, 98.5% accuracy, 100.0% timely | perf_kernels |
 | Requests of each level row on the same triggers, LEVEL0 to LEVEL4 | none above the next row | stride 94, 133, 205, 285, 381; stream 66, 86, 111, 158, 234; spatial 16, 32, 64, 96, 124; correlation 128, 128, 256, 256, 256 | level_rows_monotone |
 
-`make coverage` gave 100% of the RTL's lines (537 of 537) and 99.7% of its
-branches (615 of 617) after 11 exclusions, each with its reason in
+`make coverage` gave 100% of the engine RTL's lines (549 of 549) and 99.7%
+of its branches (617 of 619) after 11 exclusions, each with its reason in
 `dv/coverage/exclusions.txt`, and hit every one of its 28 cover points. The
 two branches not taken are the saturation of the level-0 count and of the
 backoff in `apf_feedback` (64 epoch ends at level 0, five failed climbs),
-which no test reaches. `make mutants` killed 28 of the 30 rows
-with their named tests, eqy proved one equivalent, and one is waived.
-The last `.ci/run` on this machine shared it with two layout runs and the
-full-size synthesis, starting on five cores, and took 63 minutes (lint 51 s,
-elab 118 s, formal 108 s, test 2,423 s, coverage 3,649 s, mutants 3,395 s), so it
-does not measure the half-hour aim. The last run on an idle machine, on the
-previous version, took 24 minutes.
+which no test reaches. `make mutants` killed 28 of the 30 rows with their
+named tests, eqy proved one equivalent, and one is waived. `.ci/run` on a
+clean clone with an empty HOME, on this machine's eight cores with no other
+build running, took 910 s (lint 61 s, elab 61 s, formal 27 s, test 469 s,
+mutants 643 s, coverage 910 s, side by side).
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
@@ -349,8 +347,6 @@ Each line is a known gap of this version and its reason.
 - No test reaches the saturation of the level-0 count (64 epoch ends) or of
   the backoff (five failed climbs), so those two branches of apf_feedback are
   uncovered. The model self-test checks both rules.
-- The CI time of this version was measured only on a loaded machine (63
-  minutes); on an idle one the previous version took 24 minutes.
 - Mutant M33 is waived (equivalent by reading, a reset value of a read
   strobe whose data register is always loaded again before use).
 - The formal proofs run at sizes of 2 (filter, pending queue, in-flight
