@@ -510,6 +510,7 @@ module apf_l2_bank
       bubble_c_valid_q <= 1'b0;
     end else begin
       op_c_q <= op_r_q;
+      op_c_q.stale <= op_r_q.stale || (is_prefetch(op_r_q) && !pf_rst_ni);
       bubble_c_valid_q <= bubble_r_valid_q;
     end
   end
@@ -848,7 +849,7 @@ module apf_l2_bank
     if (!rst_ni) begin
       hint_valid_q <= 1'b0;
       hint_line_q  <= '0;
-    end else if (f_valid && f_outcome == OutHint && !f_stale) begin
+    end else if (f_valid && f_outcome == OutHint) begin
       hint_valid_q <= 1'b1;
       hint_line_q  <= op_f_q.line;
     end else if (hint_taken) begin
@@ -1216,6 +1217,34 @@ module apf_l2_bank
   a_fill_no_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_d_q.valid && op_d_q.op == OpFill |-> !compare_d_q.hit);
+
+  // A hint decided in D goes out even when an engine reset comes after its D
+  a_hint_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   f_valid && f_outcome == OutHint |=> hint_valid_q && hint_line_q == $past(
+      op_f_q.line
+  ));
+
+  // A prefetch in any stage up to E during an engine reset is stale in the next
+  a_stale_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   is_prefetch(op_a) && !pf_rst_ni |=> op_r_q.stale);
+
+  a_stale_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   is_prefetch(op_r_q) && !pf_rst_ni |=> op_c_q.stale);
+
+  a_stale_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   is_prefetch(op_c_q) && !pf_rst_ni |=> op_d_q.stale);
+
+  a_stale_d :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   is_prefetch(op_d_q) && !pf_rst_ni |=> op_e_q.stale);
+
+  a_stale_e :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   is_prefetch(op_e_q) && !pf_rst_ni |=> op_f_q.stale);
 `endif
 
 endmodule
