@@ -87,6 +87,17 @@ void line_left(line_state_t *state, uint64_t after) {
   if (state->installed == NEVER || state->installed <= after) state->installed = NEVER;
   state->left = lm.cycle;
   state->left_unused = 0;
+  line_may_return(state);
+}
+
+// A write-back whose data nothing has shown yet has not taken effect, so it
+// installs the line after the eviction. It retries on the line's write-back
+// entry until the memory write's ack, which calls this again.
+void line_may_return(line_state_t *state) {
+  if (!version_unplaced(state)) return;
+  for (int w = 0; w < lm.write_count; w++)
+    if (lm.writes[w].line == state->line) return;
+  if (state->installed == NEVER) state->installed = lm.cycle;
 }
 
 // LINE TABLE

@@ -108,3 +108,12 @@ int versions_settled(line_state_t *state, const line_data_t *data, uint64_t flus
   make_visible(state, found, lm.cycle + 1);
   return 0;
 }
+
+// A write-back not yet acknowledged whose data no read or memory write has shown
+int version_unplaced(const line_state_t *state) {
+  for (int v = 0; v < state->version_count; v++) {
+    const version_t *write = &state->versions[v];
+    if (write->port >= 0 && write->pending && write->visible == NEVER) return 1;
+  }
+  return 0;
+}

@@ -232,15 +232,17 @@ int apf_l2_model_memory_write(uint64_t line, uint32_t id, const uint32_t *data) 
   data_load(&value, data);
   if (version_observe(state, &value, lm.cycle))
     l2_fail("memory write of line 0x%llx with data that is not its latest write-back", (unsigned long long)line);
-  state->image = value;
-  line_left(state, lm.cycle);
-  versions_prune(state, oldest_read(line));
 
   lm.writes = grow(lm.writes, &lm.write_capacity, lm.write_count, sizeof *lm.writes);
   memory_write_t *write = &lm.writes[lm.write_count++];
   write->id = id;
   write->line = line;
   tally_add(T_DIRTY_EVICTIONS);
+
+  // Recorded first, so a write-back still to install waits for this write's ack
+  state->image = value;
+  line_left(state, lm.cycle);
+  versions_prune(state, oldest_read(line));
   return call_result();
 }
 
@@ -285,7 +287,9 @@ int apf_l2_model_write_ack(uint32_t id) {
     l2_fail("write ack with ID 0x%x and no write", id);
     return call_result();
   }
+  uint64_t line = lm.writes[index].line;
   lm.writes[index] = lm.writes[--lm.write_count];
+  line_may_return(line_state(line));
   return call_result();
 }
 

@@ -100,6 +100,8 @@ static void flush_done(void) {
     if (versions_settled(state, &state->image, lm.flush_start))
       l2_fail("flush ended with memory holding stale data of line 0x%llx", (unsigned long long)state->line);
     line_left(state, lm.cycle);
+    // The walk wrote back every write-back taken before the flush, so none is left to install
+    state->installed = NEVER;
   }
   if (lm.read_count > 0) l2_fail("flush ended with %d memory reads outstanding", lm.read_count);
   if (lm.write_count > 0) l2_fail("flush ended with %d memory writes outstanding", lm.write_count);

@@ -268,6 +268,7 @@ void *grow(void *array, int *capacity, int count, size_t size);
 line_state_t *line_state(uint64_t line);
 line_state_t *line_find(uint64_t line);
 void line_left(line_state_t *state, uint64_t after);
+void line_may_return(line_state_t *state);
 uint32_t line_bank(uint64_t line);
 uint32_t line_set(uint64_t line);
 void line_initial(uint64_t line, line_data_t *data);
@@ -289,6 +290,7 @@ int version_acknowledge(line_state_t *state, int port, uint64_t taken);
 int version_observe(line_state_t *state, const line_data_t *data, uint64_t order_after);
 void versions_prune(line_state_t *state, uint64_t oldest_read);
 int versions_settled(line_state_t *state, const line_data_t *data, uint64_t flush_start);
+int version_unplaced(const line_state_t *state);
 
 // PORTS
 void tally_add(int slot);

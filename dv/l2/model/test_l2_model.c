@@ -536,6 +536,46 @@ static void test_retries(void) {
     if (outcome == 0) expect_ok(read_hit(0, line, &data), "retry: read after the ack returns the write-back");
     if (outcome == 1) expect_flag(read_hit(0, line, &old), "retry: read after the ack returns the fill");
   }
+
+  // A write-back taken just before the memory write that evicts the older
+  // dirty copy retries on that entry and installs after its ack, while its
+  // own write ack waits behind other responses of its port
+  value_t older = pattern(52);
+  for (int outcome = 0; outcome < 4; outcome++) {
+    start();
+    expect_ok(writeback(1, line, &older), "late install: older dirty copy");
+    expect_ok(writeback_request(0, 4, line, &data), "late install: write-back");
+    cycle();
+    value_t evicted = outcome == 2 ? data : older;
+    expect_ok(apf_l2_model_memory_write(line, read_id(line, 1), evicted.word), "late install: eviction");
+    if (outcome != 1) {
+      idle(5);
+      expect_ok(apf_l2_model_write_ack(read_id(line, 1)), "late install: eviction's ack");
+    }
+    if (outcome == 3) {
+      idle(3);
+      expect_ok(write_ack(0, 4), "late install: write ack");
+      cycle();
+      expect_ok(apf_l2_model_memory_write(line, read_id(line, 0), data.word), "late install: second eviction");
+      idle(5);
+      expect_ok(apf_l2_model_write_ack(read_id(line, 0)), "late install: second eviction's ack");
+    }
+    idle(OBSERVATION_SLACK_CYCLES + 10);
+    expect_ok(read_request(1, 5, line), "late install: read from the other port");
+    cycle();
+    if (outcome == 0) {
+      expect_ok(observe(0, line, TRAIN_HIT), "late install: hit after the eviction's ack");
+      idle(3);
+      expect_ok(read_response(1, 5, &data), "late install: read returns the write-back");
+      cycle();
+      expect_ok(write_ack(0, 4), "late install: write ack after the read");
+      cycle();
+      expect_ok(apf_l2_model_final_check(), "late install: final check");
+    }
+    if (outcome == 1) expect_flag(observe(0, line, TRAIN_HIT), "late install: hit before the eviction's ack");
+    if (outcome == 2) expect_flag(observe(0, line, TRAIN_HIT), "late install: hit after its own data was evicted");
+    if (outcome == 3) expect_flag(observe(0, line, TRAIN_HIT), "late install: hit after the write ack and an eviction");
+  }
 }
 
 // PREFETCHES AND EVENTS
