@@ -280,9 +280,6 @@ message model explored 995,019 states in 119 s and the pipeline model
 
 Known issues of the L2:
 
-- A prefetch taken two to four cycles before a one-cycle engine reset keeps
-  its fill-done debt, and its fill done is sent after the reset
-  (`l2_engine_reset_drain`, a design bug, listed as failing).
 - With the engine attached, struct strides of 80, 96 and 160 bytes miss the
   80% timeliness target (`sys_struct_strides`, `sys_const_stride`, listed as
   failing). About 4,140 reads of each trace late-merge in the first epoch,
