@@ -291,6 +291,14 @@ Known issues of the L2:
 - Reads of two ports taken in one cycle are observed bank 0 first, so the
   engine can see a pair reversed, and timeliness on such a stride stream
   falls to 21% (`sys_strides_banks`, no target).
+- A probe of the L2 alone, outside the test list, that offered two
+  unit-stride read misses a cycle with the engine disabled moved 0.38 lines a
+  cycle with 29,465 retries, so streaming misses from both ports do not yet
+  keep 64 misses in flight. The cause is not yet found.
+- The reference model does not check the age-limit timing, the event
+  backpressure rate or the retries counter, bounds the read hit, miss, merge
+  and write-back miss counters only while traffic runs, and does not model the
+  pipeline's timing.
 - The L2 has no mutant rows and no formal proofs yet, its coverage is not
   measured, and it has not been synthesized or laid out.
 
