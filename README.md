@@ -6,6 +6,8 @@ cycle, trains four engines on them and sends at most one prefetch a cycle into
 the L2's prefetch queue. It keeps up to 48 prefetches in flight and throttles
 each engine in a closed loop on accuracy, lateness, pollution and mesh load.
 The registers sit behind an APB4 slave. Every engine is enabled at reset.
+This is version 1.0 of the engine. Its L2 companion, described below, is in
+development.
 
 ```
  training x2 ──► apf_train ──┬──────────────► apf_stride ──► burst FIFO ──┐
@@ -193,24 +195,23 @@ corner, or a missing report. Every unit has been laid out:
 | apf_stride | 22,714 | 23,280 of 23,280 | 0 | +56.3 ps | +39.1 ps | +696.4 ps | +29.1 ps | 96 min |
 | apf_stream | 8,309 | 8,296 of 8,296 | 0 | +307.1 ps | +21.5 ps | +820.8 ps | +39.0 ps | 20 min |
 | apf_spatial | 23,797 | 23,304 of 23,304 | 0 | +266.8 ps | +55.7 ps | +728.6 ps | +37.9 ps | 43 min |
-| apf_corr | 54,445 | 52,579 of 52,579 | 0 | +55.3 ps | +88.3 ps | +569.4 ps | +38.6 ps | 96 min |
+| apf_corr | 54,493 | 52,567 of 52,567 | 0 | +144.2 ps | +79.7 ps | +601.9 ps | +34.7 ps | 37 min |
 | apf_issue | 8,710 | 9,612 of 9,612 | 0 | +217.1 ps | +23.2 ps | +706.0 ps | +37.2 ps | 71 min |
 | apf_feedback | 24,883 | 26,811 of 26,811 | 0 | +213.0 ps | +39.4 ps | +954.9 ps | +31.0 ps | 30 min |
 | apf_regs | 13,424 | 16,686 of 16,686 | 0 | +186.4 ps | +32.8 ps | +606.5 ps | +38.9 ps | 54 min |
 
-Every run used 40% core utilization and a placement density of 0.55, three
-or four cores and two runs at a time, beside other builds. The `apf_stream`,
-`apf_spatial` and `apf_feedback` runs took the RTL of this version. The
+Every run used 40% core utilization and a placement density of 0.55, beside
+other builds on three or four cores, except the `apf_corr` run, which had
+the machine's eight cores to itself. The `apf_stream`, `apf_spatial`,
+`apf_feedback` and `apf_corr` runs took the RTL of this version. The
 `apf_train` and `apf_issue` runs took RTL whose only later change is in
-comments, and `apf_stride` and `apf_regs` the RTL of this version before a
-parameter that they do not use was added to the package. The `apf_corr` run
-took the skewed table before its last change, which moved the far write's
-stamp compare into the cycle of its read (one more register), so it is not
-the RTL of this version and must be run again. Its first run was stopped by
-the machine running out of memory in detailed routing, beside the full-size
-synthesis, and the second, resumed from global routing on four cores alone,
-peaked at 17 GB. At 54,445 cells the reduced correlation engine is the
-largest unit, because its 64-entry table and history are flops.
+comments, and `apf_stride` and `apf_regs` the RTL of this version before the
+package gained a constant that only `apf_corr` uses and two reworded
+comments. At 54,493 cells the reduced correlation engine is the largest unit,
+because its 64-entry table and history are flops, and its detailed routing
+peaks at about 17 GB. Two earlier runs of it, on the skewed table before its
+last timing change, were stopped by the machine running out of memory beside
+the full-size synthesis and then passed when resumed.
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
@@ -358,6 +359,3 @@ Each line is a known gap of this version and its reason.
   and single steps. The hold, the backoff range and the decay floor of the
   level rules are concurrent assertions in apf_feedback that run in
   simulation, not proofs.
-- The layout of `apf_corr` took the RTL before the last change of this
-  version (the far write's stamp compare moved into the cycle of its read),
-  so the layout check of the release is not complete until it is run again.
