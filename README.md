@@ -209,9 +209,10 @@ comments, and `apf_stride` and `apf_regs` the RTL of this version before the
 package gained a constant that only `apf_corr` uses and two reworded
 comments. At 54,493 cells the reduced correlation engine is the largest unit,
 because its 64-entry table and history are flops, and its detailed routing
-peaks at about 17 GB. Two earlier runs of it, on the skewed table before its
-last timing change, were stopped by the machine running out of memory beside
-the full-size synthesis and then passed when resumed.
+peaks at about 17 GB. On the skewed table before its last timing change, a
+first run was stopped by the machine running out of memory beside the
+full-size synthesis, and a second, resumed from global routing, passed
+(+55.3 ps setup at WC).
 
 `make gate` runs the gate-level testbench under Icarus on the synthesized
 netlist of the whole reduced build. Started from X, the netlist must leave
