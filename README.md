@@ -304,7 +304,7 @@ Known issues of the L2:
 - The L2 has no mutant rows and no formal proofs yet, its coverage is not
   measured, and it has not been synthesized or laid out.
 
-## Known issues
+## Known issues of the engine
 
 Each line is a known gap of this version and its reason.
 
