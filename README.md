@@ -143,9 +143,9 @@ two branches not taken are the saturation of the level-0 count and of the
 backoff in `apf_feedback` (64 epoch ends at level 0, five failed climbs),
 which no test reaches. `make mutants` killed 28 of the 30 rows with their
 named tests, eqy proved one equivalent, and one is waived. `.ci/run` on a
-clean clone with an empty HOME, on this machine's eight cores with no other
-build running, took 910 s (lint 61 s, elab 61 s, formal 27 s, test 469 s,
-mutants 643 s, coverage 910 s, side by side).
+clean clone of this version with an empty HOME, on this machine's eight cores
+with no other build running, took 1,079 s (lint 82 s, elab 67 s, formal 39 s,
+test 623 s, mutants 702 s, coverage 1,079 s, side by side).
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
