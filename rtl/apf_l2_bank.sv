@@ -195,6 +195,11 @@ module apf_l2_bank
   function automatic logic is_prefetch(input op_t op);
     return op.valid && (op.op == OpPrefetch || op.op == OpDrop);
   endfunction
+
+  // A prefetch that an engine reset finds in a stage leaves it stale
+  function automatic logic stale_next(input op_t op, input logic engine_reset);
+    return op.stale || (is_prefetch(op) && engine_reset);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGES
@@ -510,7 +515,7 @@ module apf_l2_bank
       bubble_c_valid_q <= 1'b0;
     end else begin
       op_c_q <= op_r_q;
-      op_c_q.stale <= op_r_q.stale || (is_prefetch(op_r_q) && !pf_rst_ni);
+      op_c_q.stale <= stale_next(op_r_q, !pf_rst_ni);
       bubble_c_valid_q <= bubble_r_valid_q;
     end
   end
@@ -591,7 +596,7 @@ module apf_l2_bank
       bubble_d_valid_q <= 1'b0;
     end else begin
       op_d_q <= op_c_q;
-      op_d_q.stale <= op_c_q.stale || (is_prefetch(op_c_q) && !pf_rst_ni);
+      op_d_q.stale <= stale_next(op_c_q, !pf_rst_ni);
       bubble_d_valid_q <= bubble_c_valid_q;
     end
   end
@@ -754,7 +759,7 @@ module apf_l2_bank
       retired_2_q <= '0;
     end else begin
       op_f_q <= op_e_q;
-      op_f_q.stale <= op_e_q.stale || (is_prefetch(op_e_q) && !pf_rst_ni);
+      op_f_q.stale <= stale_next(op_e_q, !pf_rst_ni);
       decision_f_q <= decision_e_q;
       state_write_f_q <= state_write_e_q;
       retired_1_q <= state_write_f_q;
