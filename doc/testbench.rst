@@ -208,6 +208,19 @@ First tests
    * - ``latency6``
      - Cycles from the confirming access to issue valid on lane 0, on lane 1
        alone and on lane 1 behind lane 0 (printed, limit 6)
+   * - ``latency6_empty_burst``
+     - Six pairs of walks that confirm in one cycle, lane 0 at a 4 KiB pitch
+       with every candidate in the next page and lane 1 at 128 bytes. Lane
+       1's first candidate must be valid within 6 cycles of the confirming
+       cycle (printed), only lane 1's candidates may issue, and no burst drop
+       may be counted
+   * - ``stride_empty_bursts``
+     - Six column walks at a 4 KiB pitch (region mode 4 KiB, static distance
+       4 and degree 1), whose every trigger has its one candidate in the next
+       page, at 0.67, 1 and 2 accesses a cycle for 4,000 cycles beside a
+       unit-stride walk of one access every 40 cycles on lane 1. At least 99%
+       of the unit-stride candidates that the stride rules give must be
+       issued, with no burst drop (printed for each rate)
    * - ``dr1_timeout``
      - Slow prefetches time out, the same lines predicted again are not
        issued, token count against the L2, sticky status and its clear,
@@ -643,7 +656,8 @@ fails on the first difference, in both builds. The target then runs
 ``regs_counter_clear``), reset (``reset_mid_traffic``, ``reset_feedback``),
 flush, stalls, tokens and timeouts (``flush_clear``, ``stall_long``,
 ``fill_done_spurious``, ``dr1_timeout``), the cap and the level rows
-(``ranges``), feedback (``adaptive_two``) and every engine (``latency6``, and
+(``ranges``), feedback (``adaptive_two``), the stride burst FIFO
+(``latency6_empty_burst``, ``stride_empty_bursts``) and every engine (``latency6``, and
 ``rev_record_copy`` for stride, stream and spatial, ``corr_off`` and
 ``corr_degree`` for correlation at distances of 8 or less). We leave out the
 tests that fill a full-size table, and the exact-mode tests whose requests

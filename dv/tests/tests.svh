@@ -95,6 +95,9 @@
 `include "rev_corr_straddle.svh"
 `include "perf_list_random.svh"
 `include "corr_column_walk.svh"
+`include "stride_common.svh"
+`include "latency6_empty_burst.svh"
+`include "stride_empty_bursts.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -193,6 +196,8 @@ task automatic run_test(input string name);
     "rev_corr_straddle": test_rev_corr_straddle();
     "perf_list_random": test_perf_list_random();
     "corr_column_walk": test_corr_column_walk();
+    "latency6_empty_burst": test_latency6_empty_burst();
+    "stride_empty_bursts": test_stride_empty_bursts();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
