@@ -285,7 +285,8 @@ distance ``D``, degree ``G`` and the L2-fill bit from the engine's settings
 
 The candidates stop at the first one outside the trigger's region (the region
 of size ``R`` that contains ``A``), and the rest of the burst is dropped without
-counting. ``ahead`` still advances by ``count``. Every candidate of the burst
+counting. A trigger whose first candidate lies outside makes no burst.
+``ahead`` still advances by ``count``. Every candidate of the burst
 carries the entry's confidence after the update and the trigger's region.
 
 Stream engine
@@ -633,12 +634,12 @@ the decrement.
 Burst generation and the issue queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A trigger becomes a burst in its engine's burst FIFO (4 entries). A burst
-that finds the FIFO full is dropped and counted in the engine's burst drops,
-lane 0's before lane 1's. The FIFO's head burst presents one candidate a
-cycle. A burst that has waited in the FIFO for the queue age limit or longer
-drops its remaining candidates and is counted once in the engine's burst
-age-outs.
+A trigger with a candidate becomes a burst in its engine's burst FIFO (4
+entries). A burst that finds the FIFO full is dropped and counted in the
+engine's burst drops, lane 0's before lane 1's. The FIFO's head burst
+presents one candidate a cycle. A burst that has waited in the FIFO for the
+queue age limit or longer drops its remaining candidates and is counted once
+in the engine's burst age-outs.
 
 The issue queue takes one candidate a cycle from the four engines, highest
 confidence first and round robin among equal confidence. It then checks the

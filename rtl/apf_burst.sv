@@ -37,7 +37,6 @@ module apf_burst
 
   typedef struct packed {
     burst_t          burst;  // addr and count follow the next candidate
-    logic            fits;   // the next candidate lies in the trigger's region
     logic [AgeW-1:0] age;
   } slot_t;
 
@@ -66,7 +65,7 @@ module apf_burst
   assign live = enable_i && !flush_i && (used_q != '0);
   assign expired = head.age >= age_limit_i;
 
-  assign cand_valid_o = live && !expired && head.fits;
+  assign cand_valid_o = live && !expired;
   assign age_out_o = live && expired;
   assign fire = cand_valid_o && cand_ready_i;
 
@@ -83,7 +82,7 @@ module apf_burst
 
   assign last = (head.burst.count <= DegW'(1)) || !next_inside[head_q];
 
-  assign pop = live && (expired || !head.fits || (fire && last));
+  assign pop = live && (expired || (fire && last));
   assign advance = fire && !last;
 
   always_comb begin : p_cand
@@ -98,7 +97,10 @@ module apf_burst
   end
 
   // PUSH
-  // Room is counted before this cycle's pop, so a full FIFO drops every push of the cycle.
+  // A burst whose first candidate already lies outside its region holds nothing, so it is
+  // neither written nor counted. Room is counted before this cycle's pop, so a full FIFO drops
+  // every other push of the cycle.
+  logic [NumWrites-1:0] offered;
   logic [NumWrites-1:0] write;
   logic [NumWrites-1:0][PtrW-1:0] write_slot;
   logic [UsedW-1:0] accepted;
@@ -112,7 +114,12 @@ module apf_burst
     accepted = '0;
     dropped = '0;
     for (int k = 0; k < NumWrites; k++) begin
-      if (push_i[k]) begin
+      offered[k] = push_i[k] && same_region(
+          line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
+      );
+    end
+    for (int k = 0; k < NumWrites; k++) begin
+      if (offered[k]) begin
         if (accepted < room) begin
           write[k] = 1'b1;
           write_slot[k] = wrap({1'b0, tail_q} + (PtrW + 1)'(accepted));
@@ -157,15 +164,11 @@ module apf_burst
       if (advance && (head_q == PtrW'(s))) begin
         slot_q[s].burst.addr  <= next_addr[s];
         slot_q[s].burst.count <= slot_q[s].burst.count - 1'b1;
-        slot_q[s].fits        <= next_inside[s];
       end
     end
     for (int k = 0; k < NumWrites; k++) begin
       if (write[k]) begin
         slot_q[write_slot[k]].burst <= burst_i[k];
-        slot_q[write_slot[k]].fits <= same_region(
-            line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
-        );
         slot_q[write_slot[k]].age <= '0;
       end
     end
@@ -199,8 +202,13 @@ module apf_burst
   a_drop_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(drop_o) + 32'(accepted) <= 32'($countones(
-      push_i
+      offered
   )));
+
+  a_head_in_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (used_q != '0) |-> same_region(
+      line_of(head.burst.addr), head.burst.trigger_line, head.burst.region_2m
+  ));
 `endif
 
 endmodule
