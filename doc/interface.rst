@@ -595,7 +595,8 @@ cycle ``c + 4`` at a larger distance, and the level-0 sample counter moves in
 that cycle. A flush in cycle ``f`` ends every access whose candidates are due
 in cycle ``f`` or later, so such an access gives no candidates and does not
 move the counter. Candidates that come due while the engine is disabled are
-lost without counting. A flush does not change the exit rule above.
+lost without counting, and the level-0 sample counter still moves. A flush
+does not change the exit rule above.
 
 Table sweep
 ~~~~~~~~~~~
@@ -667,23 +668,26 @@ line enters the recent-issue filter at the same time. ``issue_valid_o`` then
 stays high with the request stable until the L2 takes it. Pending entries that
 reach the queue age limit are dropped and counted in the queue age-outs.
 
-LLC sampling: when the LLC sampling field ``n`` is not zero, one in ``2^n``
+LLC sampling: with the LLC sampling field ``n`` set to 1 to 7, one in ``2^n``
 LLC-only requests of each engine loaded into the output register is sent as
 an L2 fill instead. Every engine has its own counter of LLC-only loads,
 cleared by reset and by flush. A load whose candidate fills the LLC only is
-sent as an L2 fill when its source engine's counter is zero modulo ``2^n``
-before the load, and the load then advances that counter by one. Loads of
-other engines and loads that ask for an L2 fill leave it as it is. This keeps
+sent as an L2 fill when ``n`` is not zero and its source engine's counter is
+zero modulo ``2^n`` before the load. Every LLC-only load advances its engine's
+counter by one, also while ``n`` is 0. Loads of other engines and loads that
+ask for an L2 fill leave it as it is. This keeps
 samples flowing to the feedback controller from every engine whose level fills
 only the LLC. A shared counter would not, because two engines that alternate
 under round robin would leave every count zero modulo ``2^n`` to the same one.
 
 Fill done looks the line up among the in-flight entries whose request the L2
-has taken. A hit frees the entry and returns its token. A miss is ignored and
-counted as spurious, so a token is returned exactly once. The L2 cannot report
-a fill done for the request in the output register, and one that arrives is
-counted as spurious, also in the cycle of its handshake. Late merge, first
-use and evicted unused do not touch the in-flight table.
+has taken. A hit frees the entry and returns its token. A fill done acts at the
+end of the cycle after its port cycle, so ``STATUS`` bits 5:0 show the free
+from the second cycle after it. A miss is ignored and counted as spurious, so
+a token is returned exactly once. The L2 cannot report a fill done for the
+request in the output register, and one that arrives is counted as spurious,
+also in the cycle of its handshake. Late merge, first use and evicted unused
+do not touch the in-flight table.
 
 An in-flight entry, including the one of a loaded output register, that
 reaches the in-flight timeout is counted once in the timeouts and sets the
@@ -1058,8 +1062,8 @@ Global registers
      - ``FBTHR``
      - RW
      - 7:0 accuracy high (192); 15:8 accuracy low (128); 23:16 lateness
-       (32); 31:24 pollution (64). In 1/256. Accuracy low must not exceed
-       accuracy high.
+       (32); 31:24 pollution (64). In 1/256. A write with accuracy low
+       above accuracy high gets ``PSLVERR``.
    * - 0x028
      - ``FBCTL``
      - RW
@@ -1269,7 +1273,7 @@ Where requests meet
      - Oldest issues first, oldest is replaced first
    * - Flush and fill done in one cycle
      - Flush frees the entry, and the fill done is spurious
-   * - Timeout and fill done in one cycle
+   * - Timeout in the port cycle of a fill done or in the cycle after it
      - Order is free: the timeout may or may not be counted
    * - Counter clear and an event within 4 cycles
      - Order is free: the event may or may not be counted

@@ -60,7 +60,8 @@ Ports
    * - ``pf_rst_ni``
      - in
      - 1
-     - Low while the engine is in reset (same clock)
+     - Low while the engine is in reset, asserted and released at rising
+       edges of ``clk_i``
    * - ``req_valid_i``, ``req_ready_o``
      - in, out
      - 2 x 1
@@ -1190,8 +1191,12 @@ memory would return data for IDs that no longer exist. The L1 side and the
 memory side are never reset alone. Read data or a write ack for a transfer
 taken before the L2's reset breaks the memory contract.
 
-Reset of the engine alone. ``pf_rst_ni`` low with ``rst_ni`` high means that
-the engine is in reset and forgets its prefetches. Then:
+Reset of the engine alone. Such a reset is asserted and released at rising
+edges of ``clk_i`` and spans at least one of them, and ``pf_rst_ni`` carries
+it. An engine reset that asserts between edges or while the clock is stopped
+is allowed only together with a reset of the L2. ``pf_rst_ni`` low with
+``rst_ni`` high means that the engine is in reset and forgets its prefetches.
+Then:
 
 * ``prefetch_ready_o`` is low while ``pf_rst_ni`` is low.
 * Every prefetch in a prefetch queue is removed without a fill done. It is
