@@ -1063,8 +1063,9 @@ Global registers
      - ``FBTHR``
      - RW
      - 7:0 accuracy high (192); 15:8 accuracy low (128); 23:16 lateness
-       (32); 31:24 pollution (64). In 1/256. A write with accuracy low
-       above accuracy high gets ``PSLVERR``.
+       (32); 31:24 pollution (64). In 1/256. Accuracy low must not exceed
+       accuracy high. A write with accuracy low above accuracy high gets
+       ``PSLVERR``.
    * - 0x028
      - ``FBCTL``
      - RW
