@@ -43,7 +43,7 @@ bind apf_stride_plan apf_cov_stride u_cov_stride (
 bind apf_burst apf_cov_burst u_cov_burst (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .cut_i(live && (!head.fits || (fire && (head.burst.count > DegW'(1)) && !next_inside[head_q]))),
+    .cut_i(fire && (head.burst.count > DegW'(1)) && !next_inside[head_q]),
     .descending_i(head.burst.step[StrideW-1]),
     .region_2m_i(head.burst.region_2m),
     .source_i(head.burst.source)
