@@ -649,6 +649,15 @@ module apf_corr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    predict && hit && found.succ1_valid |-> found.succ1 != found.succ0);
 
+  // A burst holds at least succ0 of a valid entry of M, and succ1 only when that is recorded.
+  a_push_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |->
+                   found.valid && (found.tag == predicted.keys[!match[0]].tag)
+                   && (!pair || found.succ1_valid));
+
+  a_push_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !$isunknown(found.succ0));
+
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_adjacent || write_far |-> !$isunknown(

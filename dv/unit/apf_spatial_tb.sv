@@ -968,6 +968,25 @@ module apf_spatial_tb;
     check("bursts dropped at a full FIFO", burst_drops == 2);
     check("every queued burst aged out", (age_outs == 4) && (seen.size() == 0));
 
+    // A confirmed pattern with no line within the distance makes no burst, so six such triggers
+    // with the candidate port stalled fill no slot and count no drop.
+    start("replay with no line within the distance");
+    settings.engine[EngSpatial].adaptive = 1'b0;
+    settings.engine[EngSpatial].static_row = '{distance: 3, degree: 2, l2_fill: 1'b1};
+    footprint = '{0, 8, 20};
+    learn(PcA, 2000, footprint);
+    cand_ready = 1'b0;
+    for (int j = 0; j < 6; j++) send(PcA, at(2100 + j, 0));
+    idle(100);
+    check("no candidate and no burst drop",
+          (seen.size() == 0) && !cand_valid && (burst_drops == 0));
+    cand_ready = 1'b1;
+    settings.engine[EngSpatial].static_row.distance = 8;
+    send(PcA, at(2200, 0));
+    lines = '{at(2200, 8)};
+    expect_lines("the same pattern at distance 8 replays", lines);
+    check("no age-out", age_outs == 0);
+
     // A covered access in a held region adds its bit to the footprint that is later replayed.
     start("covered access to a held region");
     settings.engine[EngSpatial].adaptive = 1'b0;
