@@ -141,11 +141,13 @@ module apf_l2_pfq
   a_each_leaves_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q - left_q == 32'(count_q));
 
+  // A raise of the limit may bring an aged head back below it
   a_aged_head_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_aged_o && !pop_i && !discard_i && !flush_i && $stable(
+                   head_aged_o && !pop_i && !discard_i && !flush_i
+                   |=> head_aged_o || (age_limit_i > $past(
       age_limit_i
-  ) |=> head_aged_o);
+  )));
 
   a_flush_drops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && head_valid_o |-> head_aged_o);
