@@ -1202,11 +1202,18 @@ Tests
        fill of a prefetch of a third, released from 2 cycles before to 8
        after them, then all three read back (with two ways, in the reduced
        list, one install evicts the other's dirty line)
-   * - ``l2_hit_latency``, ``l2_two_hits``, ``l2_misses_in_flight``
+   * - ``l2_hit_latency``, ``l2_two_hits``, ``l2_misses_in_flight``,
+       ``l2_prefetch_fill_rate``, ``l2_stream_misses``
      - The figures below
    * - ``l2_prefetch_age``
      - Prefetches behind a bank that both ports keep busy reach an age limit
        of one tick and are dropped with fill dones
+   * - ``l2_pfage_raise``
+     - ``PFAGE`` raised from 1 to 2, 2,000, 4,001 or a value from the seed
+       while three prefetches wait aged in bank 0, 17 to 36 cycles after
+       they were taken, behind fills that hold the slot because both ports
+       hold their responses. Every prefetch gets one fill done, and a head
+       below the new limit waits until the last read of its bank is taken
    * - ``l2_random``, ``l2_random_conflict``, ``l2_random_errors``,
        ``l2_random_stall``
      - Random traffic on every port for 15,000 to 20,000 cycles, over all
@@ -1268,9 +1275,31 @@ l2-tests`` on the first complete L2 RTL, at full size.
      - none
      - 0.42 a cycle with 0.94 events a cycle, hits up to 27 cycles
      - ``l2_event_rate``
+   * - L2-fill prefetches of absent lines filled a cycle, no demand traffic,
+       60-cycle memory, one offered every 2 cycles and every cycle
+     - 0.5 at both rates, none dropped at one every 2 cycles
+     - 0.500 with none dropped and read data held back in 24% of cycles;
+       0.420 with 58% of those taken dropped and read data held back in 58%
+       of cycles (missed)
+     - ``l2_prefetch_fill_rate``
+   * - Two unit-stride read-miss streams, one a port, 60-cycle memory
+     - 64 misses in flight
+     - 0.346 lines a cycle, 61.7 misses in flight on average and 64 at most,
+       read data held back in 65% of cycles
+     - ``l2_stream_misses``
 
 The hit latency meets its target with no cycle to spare, one cycle more than
 the seven that the specification's pipeline description gives.
+
+The last two rows come from a later version of the RTL than the others. We
+take the specification's "about one every two cycles" as at least 0.48 filled
+prefetches a cycle at one offered every cycle, and at one every 2 cycles every
+prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
+counted when the prefetch's line is read from memory with the prefetch kind.
+The reduced list leaves the test out, because its six prefetch MSHRs cannot
+fill more than 0.1 a cycle against a 60-cycle memory. The streams test checks
+only that 64 misses are in flight at once, because the specification states
+no rate for them.
 
 Running
 ~~~~~~~

@@ -140,6 +140,7 @@ module apf_l2_tb_top;
   longint            req_taken_of[NumPorts];
   longint            req_taken_cycle[NumPorts];  // last transfer of each port
   longint            prefetch_taken_cycle = -1;
+  longint            prefetch_taken_at[line_t];  // last transfer of each prefetched line
   bit                prefetch_ready_seen;  // prefetch ready high since the last check
 
   // FAILURE
@@ -284,6 +285,7 @@ module apf_l2_tb_top;
                                         int'(prefetch.source), int'(prefetch.conf)),
                   $sformatf("prefetch line %h", prefetch.line));
       prefetch_taken_cycle = cycle;
+      prefetch_taken_at[prefetch.line] = cycle;
     end
 
     check_model(apf_l2_model_prefetch_ready(int'(prefetch_ready)), "prefetch ready");

@@ -21,6 +21,8 @@
 `include "l2_prefetch_age.svh"
 `include "l2_model_cases.svh"
 `include "l2_flush_cases.svh"
+`include "l2_prefetch_fill_rate.svh"
+`include "l2_pfage_raise.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -48,6 +50,9 @@ task automatic run_test(input string name);
     "l2_two_hits": test_l2_two_hits();
     "l2_misses_in_flight": test_l2_misses_in_flight();
     "l2_prefetch_age": test_l2_prefetch_age();
+    "l2_pfage_raise": test_l2_pfage_raise();
+    "l2_prefetch_fill_rate": test_l2_prefetch_fill_rate();
+    "l2_stream_misses": test_l2_stream_misses();
     "l2_flush_waiting_install": test_l2_flush_waiting_install();
     "l2_flush_waits_for_acks": test_l2_flush_waits_for_acks();
     "l2_walk_one_data_slot": test_l2_walk_one_data_slot();
