@@ -219,6 +219,33 @@ module apf_l2_pfq_tb;
     end
   endtask
 
+  // A raised limit turns an aged head back into a queued prefetch until it reaches the new
+  // limit. Every step checks the head against the limit it sees.
+  task automatic test_limit_raise();
+    int limits[5] = '{2, 3, 4, 16, 4095};
+    int entries = Depth < 3 ? Depth : 3;
+    foreach (limits[n]) begin
+      int waited = $urandom_range(36, 17);
+      age_limit = AgeW'(1);
+      for (int e = 0; e < entries; e++) begin
+        push = 1'b1;
+        push_prefetch = make_prefetch();
+        step();
+      end
+      for (int c = entries; c < waited; c++) step();
+      check(seen_aged, $sformatf("head aged at limit 1 after %0d cycles", waited));
+      age_limit = AgeW'(limits[n]);
+      step();
+      if (limits[n] > 3) check(!seen_aged, $sformatf("head below a raised limit of %0d", limits[n]));
+      for (int c = 0; c < 3 * TickCycles; c++) step();
+      if (limits[n] <= 3) check(seen_aged, $sformatf("head aged again at a limit of %0d", limits[n]));
+      while (queue.size() != 0) begin
+        pop = 1'b1;
+        step();
+      end
+    end
+  endtask
+
   // A flush makes every head a drop at any age
   task automatic test_flush();
     age_limit = AgeW'(4095);
@@ -296,6 +323,7 @@ module apf_l2_pfq_tb;
     reset_all();
     test_order_and_rate();
     test_age_bounds();
+    test_limit_raise();
     test_flush();
     test_discard();
     run_random(3000, 60, 30);
