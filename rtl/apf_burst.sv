@@ -97,10 +97,7 @@ module apf_burst
   end
 
   // PUSH
-  // A burst whose first candidate already lies outside its region holds nothing, so it is
-  // neither written nor counted. Room is counted before this cycle's pop, so a full FIFO drops
-  // every other push of the cycle.
-  logic [NumWrites-1:0] offered;
+  // Room is counted before this cycle's pop, so a full FIFO drops every push of the cycle.
   logic [NumWrites-1:0] write;
   logic [NumWrites-1:0][PtrW-1:0] write_slot;
   logic [UsedW-1:0] accepted;
@@ -114,12 +111,7 @@ module apf_burst
     accepted = '0;
     dropped = '0;
     for (int k = 0; k < NumWrites; k++) begin
-      offered[k] = push_i[k] && same_region(
-          line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
-      );
-    end
-    for (int k = 0; k < NumWrites; k++) begin
-      if (offered[k]) begin
+      if (push_i[k]) begin
         if (accepted < room) begin
           write[k] = 1'b1;
           write_slot[k] = wrap({1'b0, tail_q} + (PtrW + 1)'(accepted));
@@ -169,7 +161,7 @@ module apf_burst
     for (int k = 0; k < NumWrites; k++) begin
       if (write[k]) begin
         slot_q[write_slot[k]].burst <= burst_i[k];
-        slot_q[write_slot[k]].age <= '0;
+        slot_q[write_slot[k]].age   <= '0;
       end
     end
   end
@@ -194,15 +186,21 @@ module apf_burst
   a_cand_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> head.burst.count != '0);
 
-  for (genvar k = 0; k < NumWrites; k++) begin : g_push_count
+  // An engine pushes only a burst whose first candidate lies in its region
+  for (genvar k = 0; k < NumWrites; k++) begin : g_push_checks
     a_push_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) push_i[k] |-> burst_i[k].count != '0);
+
+    a_push_in_region :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_i[k] |-> same_region(
+        line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
+    ));
   end
 
   a_drop_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(drop_o) + 32'(accepted) <= 32'($countones(
-      offered
+      push_i
   )));
 
   a_head_in_region :

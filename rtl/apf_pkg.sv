@@ -407,4 +407,22 @@ package apf_pkg;
     return region_2m ? (a[LineW-1:15] == b[LineW-1:15]) : (a[LineW-1:6] == b[LineW-1:6]);
   endfunction
 
+  // Whether addr + offset lies in the region of addr, without the full add. The sum stays in
+  // the region exactly when the offset's bits above the region offset, plus the carry out of the
+  // region offset bits, come to zero. Equal to same_region of the full sum for any offset of this
+  // width.
+  localparam int unsigned RegionOffsetW = StrideW + AheadW + 1;  // a reach less a step, signed
+
+  function automatic logic lands_in_region(
+      input logic [PaW-1:0] addr, input logic [RegionOffsetW-1:0] offset, input logic region_2m);
+    logic [12:0] low_4k;
+    logic [21:0] low_2m;
+    low_4k = {1'b0, addr[11:0]} + {1'b0, offset[11:0]};
+    low_2m = {1'b0, addr[20:0]} + {1'b0, offset[20:0]};
+    if (region_2m) begin
+      return low_2m[21] ? (&offset[RegionOffsetW-1:21]) : !(|offset[RegionOffsetW-1:21]);
+    end
+    return low_4k[12] ? (&offset[RegionOffsetW-1:12]) : !(|offset[RegionOffsetW-1:12]);
+  endfunction
+
 endpackage

@@ -353,6 +353,14 @@ module apf_stride
     end
   end
 
+  // Lane 1 less lane 0, exact while lane 1 is one step on, for the region test of a lane-1 burst
+  // that starts at lane 0's first address
+  logic [RegionOffsetW-1:0] lane_gap_q;
+
+  always_ff @(posedge clk_i) begin : p_lane_gap
+    lane_gap_q <= access_q[1].addr[RegionOffsetW-1:0] - access_q[0].addr[RegionOffsetW-1:0];
+  end
+
   // STAGE 3: COVERED MARK
   // A stride of a region or more never issues, so the other engines keep its accesses
   always_comb begin : p_covered
@@ -362,7 +370,12 @@ module apf_stride
   end
 
   // STAGE 3: FIRST TARGET ADD
+  // A trigger whose first candidate lies outside its region pushes no burst. The region test
+  // runs on the offset beside the add instead of on its sum, which keeps the 52-bit add out of
+  // the FIFO's write enables.
   logic [NumLanes-1:0][PaW-1:0] first;
+  logic [NumLanes-1:0][RegionOffsetW-1:0] offset;
+  logic [NumWrites-1:0] in_region;
   burst_t [NumWrites-1:0] burst;
   logic [NumWrites-1:0] push;
   logic [NumLanes-1:0][ReachW-1:0] reach_s4;
@@ -379,6 +392,7 @@ module apf_stride
         if (s3_q[l].forward[k]) reach = reach_s4[k];
       end
       first[l] = s3_q[l].addr + (s3_q[l].use_reach ? PaW'($signed(reach)) : PaW'(s3_q[l].step));
+      offset[l] = s3_q[l].use_reach ? RegionOffsetW'($signed(reach)) : RegionOffsetW'(s3_q[l].step);
 
       // The reach for the next access runs beside the add, so the next access needs one add.
       ahead_wide = ReachW'(s3_q[l].ahead);
@@ -397,13 +411,21 @@ module apf_stride
       burst[l+1].source = EngStride;
     end
     if (s3_q[1].first == FirstLane0) burst[2].addr = first[0];
-    push[1] = s3_q[0].push;
-    push[2] = s3_q[1].push && (s3_q[1].first != FirstLate);
+    in_region[1] = lands_in_region(s3_q[0].addr, offset[0], s3_q[0].region_2m);
+    in_region[2] = lands_in_region(
+      s3_q[1].addr,
+      (s3_q[1].first == FirstLane0) ? offset[0] - lane_gap_q : offset[1],
+      s3_q[1].region_2m
+    );
+    push[1] = s3_q[0].push && in_region[1];
+    push[2] = s3_q[1].push && (s3_q[1].first != FirstLate) && in_region[2];
 
     // STAGE 4: LATE LANE-1 ADD
     burst[0] = late_q_burst;
     burst[0].addr = late_q_burst.addr + PaW'($signed(reach_s4[0]));
-    push[0] = late_q;
+    in_region[0] = lands_in_region(late_q_burst.addr, RegionOffsetW'($signed(reach_s4[0])),
+                                   late_q_burst.region_2m);
+    push[0] = late_q && in_region[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_late
@@ -454,6 +476,16 @@ module apf_stride
   a_lane0_reach :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_q[1].push && (s3_q[1].first == FirstLane0) |-> s3_q[0].use_reach);
+
+  // The offset test must agree with the region of the full sum on every write port
+  for (genvar k = 0; k < NumWrites; k++) begin : g_region_checks
+    a_region_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ((k == 0) ? late_q : (k == 1) ? s3_q[0].push : s3_q[1].push
+                      && (s3_q[1].first != FirstLate)) |-> in_region[k] == same_region(
+        line_of(burst[k].addr), burst[k].trigger_line, burst[k].region_2m
+    ));
+  end
 
   // The copies taken from the port lanes must agree with obs_s1_i, and the levels must not have
   // moved between the two stages.

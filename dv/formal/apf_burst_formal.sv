@@ -6,21 +6,24 @@ module apf_burst_formal
     localparam int unsigned OrderW = 2 * (RegionLines - 1),
     localparam int unsigned LimitW = $clog2(4 * MaxDegree + 1)
 ) (
-    input logic                clk_i,
-    input logic                enable_i,
-    input logic                flush_i,
-    input logic                tick_i,
-    input logic   [  AgeW-1:0] age_limit_i,
-    input logic   [       1:0] push_i,
-    input burst_t [       1:0] burst_i,
-    input logic                cand_ready_i,
-    input logic                spatial_push_i,
-    input logic   [ LineW-1:0] spatial_trigger_i,
-    input logic   [OrderW-1:0] spatial_order_i,
-    input logic   [LimitW-1:0] spatial_limit_i,
-    input logic                spatial_region_2m_i,
-    input fill_e               spatial_fill_i,
-    input logic                spatial_ready_i
+    input logic                       clk_i,
+    input logic                       enable_i,
+    input logic                       flush_i,
+    input logic                       tick_i,
+    input logic   [         AgeW-1:0] age_limit_i,
+    input logic   [              1:0] push_i,
+    input burst_t [              1:0] burst_i,
+    input logic                       cand_ready_i,
+    input logic                       spatial_push_i,
+    input logic   [        LineW-1:0] spatial_trigger_i,
+    input logic   [       OrderW-1:0] spatial_order_i,
+    input logic   [       LimitW-1:0] spatial_limit_i,
+    input logic                       spatial_region_2m_i,
+    input fill_e                      spatial_fill_i,
+    input logic                       spatial_ready_i,
+    input logic   [          PaW-1:0] region_addr_i,
+    input logic   [RegionOffsetW-1:0] region_offset_i,
+    input logic                       region_2m_i
 );
 
   // RESET
@@ -33,12 +36,29 @@ module apf_burst_formal
 
   assign rst_n = !init_q;
 
-  // A burst holds one to MaxDegree candidates, a footprint at least one
+  // A burst holds one to MaxDegree candidates, the first in its region, a footprint at least one
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       if (push_i[k]) assume (burst_i[k].count >= DegW'(1) && burst_i[k].count <= DegW'(MaxDegree));
+      if (push_i[k])
+        assume (same_region(
+            line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
+        ));
     end
     if (spatial_push_i) assume (spatial_order_i != '0 && spatial_limit_i != '0);
+  end
+
+  // The stride engine's offset form of the region test against the full add
+  logic [PaW-1:0] region_sum;
+  assign region_sum = region_addr_i + PaW'($signed(region_offset_i));
+
+  always_comb begin
+    f_lands_in_region :
+    assert (lands_in_region(
+        region_addr_i, region_offset_i, region_2m_i
+    ) == same_region(
+        line_of(region_sum), line_of(region_addr_i), region_2m_i
+    ));
   end
 
   apf_burst #(
