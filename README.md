@@ -124,6 +124,8 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | Issued per demand access, random short stride runs | below 10% by the third epoch | 181%, 103%, 8.4% in epochs 1 to 3 (seed 2: 6.3%). Later epochs run at 3% to 8%, except single epochs (5 and 10 of 12) after a climb from level 0, at about 100%, whose waits grow by the backoff | perf_random_runs |
 | Issued per demand access, uniform random lines that recur in 32 L2 sets | below 10% by the third epoch from the first request | 8.3%, 2.4%, 3.1% in epochs 2 to 4 (the correlation engine issues from epoch 2), 4.1% or less in every later epoch (seed 2 alike) | perf_random_reuse |
 | First stride prefetch after the confirming access | 6 cycles | 6 cycles on lane 0, on lane 1, and on lane 1 behind lane 0 | latency6 |
+| First stride prefetch on lane 1 when lane 0 triggers in the same cycle with no candidate in its page | 6 cycles | 6 cycles in 6 of 6 repetitions, no burst drop | latency6_empty_burst |
+| Unit-stride prefetches beside six page-pitch column walks whose triggers have no candidate | 99% | 97 of 97 at 0.67, 1 and 2 column accesses a cycle, no burst drop | stride_empty_bursts |
 | List walk, second pass, 2,048 nodes in conflicting L2 sets | 50% | 99.2% (2,031 prefetch hits over 2,048 baseline misses, none late) | perf_list_walk |
 | List walk, second pass, 40,000 nodes (bound 4,096 / nodes = 10.2%) | none | 0.0% | perf_list_large |
 | List walk, second pass, 2,048 nodes in pools that straddle 8 MiB | 50% | 99.1% (the same list one pool lower: 99.1%) | rev_corr_straddle |
