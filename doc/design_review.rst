@@ -763,3 +763,44 @@ exist yet, so every test named below is planned and none has run.
      - ``apf_l2_msg`` (its copy without each rule fails),
        ``l2_fill_waits_for_wb_entry`` and ``l2_install_waits_for_wb_entry``
        (planned)
+
+Faults found in the released RTL
+--------------------------------
+
+Tests written from the specifications found these faults after the engine's
+release. Each fix has a test that failed before it and passes after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N-37
+     - Two PCs trigger in one cycle, lane 0 on a 4 KiB pitch whose every
+       candidate lies in the next page and lane 1 on a 128-byte stride.
+       Lane 0's burst holds no candidate but takes a burst-FIFO slot and a
+       cycle at the head, so lane 1's first prefetch is valid 7 cycles after
+       the confirming access. Six column walks at a page pitch fill the FIFO
+       with such bursts at one access a cycle, and a unit-stride PC beside
+       them loses 98% of its prefetches to burst drops.
+     - high
+     - A trigger whose first candidate lies outside its region makes no
+       burst. The stride engine decides this from the offset beside the
+       first-target add, and the burst FIFO asserts that every push lies in
+       its region.
+     - ``latency6_empty_burst``, ``stride_empty_bursts``, ``make formal``
+       (the offset test against the full add)
+   * - L2-15
+     - ``PFAGE`` is 1 and three prefetches of bank 0 wait behind fills. A
+       write raises ``PFAGE`` above the head's age, the head is no longer
+       aged, and the prefetch queue's assertion that an aged head stays aged
+       fires, because it excluded only a limit that changed into its first
+       cycle.
+     - low
+     - The assertion also accepts a limit that rose. The queue was right
+       and is unchanged.
+     - ``l2_pfage_raise``, ``l2-unit-pfq``

@@ -407,22 +407,46 @@ package apf_pkg;
     return region_2m ? (a[LineW-1:15] == b[LineW-1:15]) : (a[LineW-1:6] == b[LineW-1:6]);
   endfunction
 
-  // Whether addr + offset lies in the region of addr, without the full add. The sum stays in
-  // the region exactly when the offset's bits above the region offset, plus the carry out of the
-  // region offset bits, come to zero. Equal to same_region of the full sum for any offset of this
-  // width.
+  // REGION TESTS WITHOUT THE FULL ADD
+  // The region of addr + offset lies the offset's bits above the region offset, plus the carry
+  // out of the region offset bits, from the region of addr. Equal to same_region of the full sum
+  // for any offset of this width.
   localparam int unsigned RegionOffsetW = StrideW + AheadW + 1;  // a reach less a step, signed
 
-  function automatic logic lands_in_region(
-      input logic [PaW-1:0] addr, input logic [RegionOffsetW-1:0] offset, input logic region_2m);
+  // Regions from the region of base to the region of addr, exact for |addr - base| < 2^29
+  function automatic logic [RegionOffsetW-1:0] regions_between(
+      input logic [PaW-1:0] base, input logic [PaW-1:0] addr, input logic region_2m);
+    logic [RegionOffsetW-1:0] from_base;
+    if (region_2m) begin
+      from_base = addr[RegionOffsetW-1:0] - {base[RegionOffsetW-1:21], 21'b0};
+      return RegionOffsetW'($signed(from_base[RegionOffsetW-1:21]));
+    end
+    from_base = addr[RegionOffsetW-1:0] - {base[RegionOffsetW-1:12], 12'b0};
+    return RegionOffsetW'($signed(from_base[RegionOffsetW-1:12]));
+  endfunction
+
+  // Whether addr + offset lies the given number of regions on from the region of addr, with
+  // that number less one given as well
+  function automatic logic lands_regions_on(
+      input logic [PaW-1:0] addr, input logic [RegionOffsetW-1:0] offset,
+      input logic [RegionOffsetW-1:0] regions, input logic [RegionOffsetW-1:0] regions_less,
+      input logic region_2m);
     logic [12:0] low_4k;
     logic [21:0] low_2m;
+    logic carry;
+    logic [RegionOffsetW-1:0] high;
     low_4k = {1'b0, addr[11:0]} + {1'b0, offset[11:0]};
     low_2m = {1'b0, addr[20:0]} + {1'b0, offset[20:0]};
-    if (region_2m) begin
-      return low_2m[21] ? (&offset[RegionOffsetW-1:21]) : !(|offset[RegionOffsetW-1:21]);
-    end
-    return low_4k[12] ? (&offset[RegionOffsetW-1:12]) : !(|offset[RegionOffsetW-1:12]);
+    carry = region_2m ? low_2m[21] : low_4k[12];
+    high = region_2m ? RegionOffsetW'($signed(offset[RegionOffsetW-1:21])) :
+        RegionOffsetW'($signed(offset[RegionOffsetW-1:12]));
+    return carry ? (high == regions_less) : (high == regions);
+  endfunction
+
+  // Whether addr + offset lies in the region of addr
+  function automatic logic lands_in_region(
+      input logic [PaW-1:0] addr, input logic [RegionOffsetW-1:0] offset, input logic region_2m);
+    return lands_regions_on(addr, offset, '0, '1, region_2m);
   endfunction
 
 endpackage

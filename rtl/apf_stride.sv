@@ -353,12 +353,16 @@ module apf_stride
     end
   end
 
-  // Lane 1 less lane 0, exact while lane 1 is one step on, for the region test of a lane-1 burst
-  // that starts at lane 0's first address
-  logic [RegionOffsetW-1:0] lane_gap_q;
+  // Regions from lane 0's to lane 1's, in lane 1's region size, for the region test of a lane-1
+  // burst that starts at lane 0's first address. Exact while lane 1 is one step on.
+  logic [RegionOffsetW-1:0] lane1_regions_q;
+  logic [RegionOffsetW-1:0] lane1_regions_less_q;
 
-  always_ff @(posedge clk_i) begin : p_lane_gap
-    lane_gap_q <= access_q[1].addr[RegionOffsetW-1:0] - access_q[0].addr[RegionOffsetW-1:0];
+  always_ff @(posedge clk_i) begin : p_lane1_regions
+    logic [RegionOffsetW-1:0] regions;
+    regions = regions_between(access_q[0].addr, access_q[1].addr, access_q[1].region_2m);
+    lane1_regions_q <= regions;
+    lane1_regions_less_q <= regions - 1'b1;
   end
 
   // STAGE 3: COVERED MARK
@@ -412,11 +416,9 @@ module apf_stride
     end
     if (s3_q[1].first == FirstLane0) burst[2].addr = first[0];
     in_region[1] = lands_in_region(s3_q[0].addr, offset[0], s3_q[0].region_2m);
-    in_region[2] = lands_in_region(
-      s3_q[1].addr,
-      (s3_q[1].first == FirstLane0) ? offset[0] - lane_gap_q : offset[1],
-      s3_q[1].region_2m
-    );
+    in_region[2] = (s3_q[1].first == FirstLane0) ? lands_regions_on(
+        s3_q[0].addr, offset[0], lane1_regions_q, lane1_regions_less_q, s3_q[1].region_2m) :
+        lands_in_region(s3_q[1].addr, offset[1], s3_q[1].region_2m);
     push[1] = s3_q[0].push && in_region[1];
     push[2] = s3_q[1].push && (s3_q[1].first != FirstLate) && in_region[2];
 

@@ -23,6 +23,7 @@ module apf_burst_formal
     input logic                       spatial_ready_i,
     input logic   [          PaW-1:0] region_addr_i,
     input logic   [RegionOffsetW-1:0] region_offset_i,
+    input logic   [          PaW-1:0] region_trigger_i,
     input logic                       region_2m_i
 );
 
@@ -48,16 +49,29 @@ module apf_burst_formal
     if (spatial_push_i) assume (spatial_order_i != '0 && spatial_limit_i != '0);
   end
 
-  // The stride engine's offset form of the region test against the full add
+  // The stride engine's offset forms of the region test against the full add, the second for a
+  // burst that starts from another lane's address near its trigger
   logic [PaW-1:0] region_sum;
+  logic [PaW-1:0] region_gap;
+  logic [RegionOffsetW-1:0] regions;
+
   assign region_sum = region_addr_i + PaW'($signed(region_offset_i));
+  assign region_gap = region_trigger_i - region_addr_i;
+  assign regions = regions_between(region_addr_i, region_trigger_i, region_2m_i);
 
   always_comb begin
+    assume ((region_gap[PaW-1:28] == '0) || (region_gap[PaW-1:28] == '1));
     f_lands_in_region :
     assert (lands_in_region(
         region_addr_i, region_offset_i, region_2m_i
     ) == same_region(
         line_of(region_sum), line_of(region_addr_i), region_2m_i
+    ));
+    f_lands_regions_on :
+    assert (lands_regions_on(
+        region_addr_i, region_offset_i, regions, regions - 1'b1, region_2m_i
+    ) == same_region(
+        line_of(region_sum), line_of(region_trigger_i), region_2m_i
     ));
   end
 
