@@ -6,8 +6,9 @@ cycle, trains four engines on them and sends at most one prefetch a cycle into
 the L2's prefetch queue. It keeps up to 48 prefetches in flight and throttles
 each engine in a closed loop on accuracy, lateness, pollution and mesh load.
 The registers sit behind an APB4 slave. Every engine is enabled at reset.
-This is version 1.0 of the engine. Its L2 companion, described below, is in
-development.
+This is version 1.0 of the engine with the stride engine's empty-burst fix,
+whose layout misses setup by 5.9 ps (see Layout). Its L2 companion, described
+below, is in development.
 
 ```
  training x2 ──► apf_train ──┬──────────────► apf_stride ──► burst FIFO ──┐
@@ -189,13 +190,14 @@ which takes several hours and is left out of CI.
 
 Each run ends with a summary that fails on an unrouted net, a router DRC
 violation, a negative setup or hold slack at the slow (WC) or fast (BC)
-corner, or a missing report. Every unit has been laid out:
+corner, or a missing report. Every unit has been laid out, and every unit but
+`apf_stride` passes:
 
 | Unit | Cells after synthesis | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time |
 |---|---|---|---|---|---|---|---|---|
 | apf_train | 16,520 | 19,148 of 19,148 | 0 | +269.0 ps | +32.5 ps | +762.0 ps | +33.2 ps | 89 min |
-| apf_stride | 22,714 | 23,280 of 23,280 | 0 | +56.3 ps | +39.1 ps | +696.4 ps | +29.1 ps | 96 min |
-| apf_stream | 8,309 | 8,296 of 8,296 | 0 | +307.1 ps | +21.5 ps | +820.8 ps | +39.0 ps | 20 min |
+| apf_stride | 22,896 | 23,560 of 23,560 | 0 | -5.9 ps (fails) | +34.1 ps | +712.4 ps | +30.4 ps | 36 min |
+| apf_stream | 8,164 | 8,134 of 8,134 | 0 | +362.1 ps | +20.1 ps | +843.6 ps | +39.4 ps | 24 min |
 | apf_spatial | 23,797 | 23,304 of 23,304 | 0 | +266.8 ps | +55.7 ps | +728.6 ps | +37.9 ps | 43 min |
 | apf_corr | 54,493 | 52,567 of 52,567 | 0 | +144.2 ps | +79.7 ps | +601.9 ps | +34.7 ps | 37 min |
 | apf_issue | 8,710 | 9,612 of 9,612 | 0 | +217.1 ps | +23.2 ps | +706.0 ps | +37.2 ps | 71 min |
@@ -204,12 +206,21 @@ corner, or a missing report. Every unit has been laid out:
 
 Every run used 40% core utilization and a placement density of 0.55, beside
 other builds on three or four cores, except the `apf_corr` run, which had
-the machine's eight cores to itself. The `apf_stream`, `apf_spatial`,
-`apf_feedback` and `apf_corr` runs took the RTL of this version. The
-`apf_train` and `apf_issue` runs took RTL whose only later change is in
-comments, and `apf_stride` and `apf_regs` the RTL of this version before the
-package gained a constant that only `apf_corr` uses and two reworded
-comments. At 54,493 cells the reduced correlation engine is the largest unit,
+the machine's eight cores to itself. The `apf_stride` and `apf_stream` runs
+took the RTL of this version. The `apf_spatial`, `apf_feedback` and `apf_corr`
+runs took RTL whose only later changes are the package's region-test
+functions, which only `apf_stride` uses, and for `apf_corr` two assertions.
+The `apf_train` and `apf_issue` runs took RTL whose only other later change is
+in comments, and `apf_regs` RTL before the package gained a constant that only
+`apf_corr` uses and two reworded comments.
+
+The `apf_stride` run misses setup at WC by 5.9 ps on the path from stage 3's
+reach forwarding through the region test of a burst's first candidate and
+the burst FIFO's accept chain to the burst-drop output. The output's
+external delay is referenced to the ideal clock, so the path also carries
+the clock tree's insertion delay of 187 ps. A first run, whose lane-1
+test subtracted the lane gap before the region add, missed by 25.6 ps. The
+release layout before the fix met +56.3 ps. At 54,493 cells the reduced correlation engine is the largest unit,
 because its 64-entry table and history are flops, and its detailed routing
 peaks at about 17 GB. On the skewed table before its last timing change, a
 first run was stopped by the machine running out of memory beside the
@@ -310,6 +321,14 @@ Known issues of the L2:
 
 Each line is a known gap of this version and its reason.
 
+- The layout of `apf_stride` misses setup at the slow corner by 5.9 ps
+  (`make pnr UNIT=stride`, two runs, best -5.9 ps), on the path from the
+  reach forwarding of stage 3 through the region test of a burst's first
+  candidate and the burst FIFO's accept chain to the burst-drop event
+  output. The fix that keeps an empty burst out of the FIFO put the region
+  test in front of the FIFO's write and drop logic. The release layout
+  before it met +56.3 ps. The engine is therefore not signed off in this
+  version.
 - Uniform random lines over 4 MiB provoke no candidate from any engine, so
   `perf_random_lines` passes without demonstrating the throttle. The random
   runs and recurring random lines (`perf_random_runs`, `perf_random_reuse`)
