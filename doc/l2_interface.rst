@@ -28,7 +28,7 @@ data path carries a whole line in one beat.
               prefetch queue, event FIFO, response queue
 
    banks ─► memory arbiter ─► read request, write request ─► memory
-   memory ─► read data (to the bank of its ID), write ack ─► banks
+   memory ─► landing slots ─► read data (to the bank of its ID), write ack ─► banks
    banks ─► observation queue ─► training lanes 0, 1 ─► apf_top
    banks ─► event FIFOs ─► feedback (one event a cycle) ─► apf_top
    APB4 ─► apf_l2_regs (control, flush, status, counters)
@@ -320,6 +320,10 @@ One struct (``l2_cfg_t`` in ``rtl/apf_l2_pkg.sv``) sizes the whole L2.
      - Fill buffer entries a bank
      - 2
      - 1
+   * - ``LandingEntries``
+     - Read data landing slots of the memory arbiter, shared by the banks
+     - 8
+     - 2
    * - ``PrefetchEntries``
      - Prefetch queue entries a bank
      - 4
@@ -1017,9 +1021,27 @@ Memory channels
 register holds one LLC hint until the channel takes it. ``mem_write_req_o``
 carries the write-back entries' writes.
 
-``mem_read_data_ready_o`` is high while the fill buffer of every bank has a
-free entry. Read data goes to the bank named by its ID and waits in the fill
-buffer (``FillEntries`` a bank) for its fill to issue. An entry is eligible
+``mem_read_data_ready_o`` is high while one of the ``LandingEntries`` landing
+slots of the memory arbiter is free, outside reset and the post-reset sweep.
+It does not depend on the ID, and a bank whose fill buffer is full does not
+hold back read data for the other banks.
+
+Read data goes only to the bank named by its ID. A bank takes at most one
+read data a cycle into its fill buffer (``FillEntries`` a bank), in a cycle in
+which the buffer has a free entry, and it takes its oldest landed read data
+first. Read data whose bank has a free entry and none of its own landed goes
+straight into the fill buffer in the cycle of its transfer, so its fill is not
+delayed. Other read data is written into a free slot and waits there for a
+free entry of its bank. An L2 reset empties the slots. An engine reset leaves
+them, and their fills go on as usual.
+
+The slots are sized for runs of read data for one bank. A fill buffer entry is
+held from its read data to the end of its fill's F, at least six cycles, so a
+bank takes at most two read data in seven cycles. From an empty fill buffer
+and empty slots, a run of 12 read data for one bank, one a cycle, leaves at
+most 8 in the slots, so the channel stays ready through it.
+
+Read data waits in the fill buffer for its fill to issue. An entry is eligible
 while it is not in the pipeline and does not wait for a write-back entry and
 a data slot that are not free. A fill leaves the buffer at the end of its F.
 A fill that waits keeps its place, and another entry of the buffer may go
@@ -1377,7 +1399,8 @@ been measured.
   the two ports' lines fall in different banks, also with four retry entries
   waiting in each bank.
 * 64 misses in flight (16 a bank) hide the memory latency. A miss costs its
-  bank one slot and its fill two.
+  bank one slot and its fill two. Its read data waits in a landing slot only
+  while its bank's fill buffer is full or holds older landed read data.
 * With ``apf_top`` attached, a 60-cycle memory and the engine's kernels, the
   engine's coverage, accuracy and timeliness targets hold as they do against
   the engine testbench's L2 model.

@@ -949,9 +949,7 @@ module apf_l2_bank
 
   // COUNTERS
   logic drop_aged;
-  logic mem_error_taken;
   assign drop_aged = issue && pick_drop && !flush_i;
-  assign mem_error_taken = mem_data_valid_i && mem_data_ready_o && mem_data_i.error;
 
   always_comb begin
     count_o = '0;
@@ -970,7 +968,6 @@ module apf_l2_bank
     end
     count_o.llc_hint = hint_taken;
     count_o.dirty_eviction = wb_write_valid && mem_write_ready_i;
-    count_o.memory_error = mem_error_taken;
     count_o.age_out = drop_aged;
   end
 

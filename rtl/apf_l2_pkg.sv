@@ -41,6 +41,7 @@ package apf_l2_pkg;
     int unsigned WbDataSlots;  // per bank, freed when the memory takes the write
     int unsigned RetryWaiting;  // retry entries beyond the reservation window
     int unsigned FillEntries;  // fill buffer, per bank
+    int unsigned LandingEntries;  // read data landing slots of the memory arbiter, over the L2
     int unsigned PrefetchEntries;  // prefetch queue, per bank
     int unsigned RequestEntries;  // input queue of each request port
     int unsigned EventEntries;  // event FIFO, per bank
@@ -59,6 +60,7 @@ package apf_l2_pkg;
       WbDataSlots: 4,
       RetryWaiting: 4,
       FillEntries: 2,
+      LandingEntries: 8,
       PrefetchEntries: 4,
       RequestEntries: 2,
       EventEntries: 16,
@@ -78,6 +80,7 @@ package apf_l2_pkg;
       WbDataSlots: 1,
       RetryWaiting: 1,
       FillEntries: 1,
+      LandingEntries: 2,
       PrefetchEntries: 2,
       RequestEntries: 2,
       EventEntries: 14,
@@ -293,7 +296,6 @@ package apf_l2_pkg;
     logic prefetch_fill;
     logic llc_hint;
     logic dirty_eviction;
-    logic memory_error;
     logic age_out;
     logic discarded_fill_done;
   } l2_bank_count_t;

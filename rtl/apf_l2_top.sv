@@ -127,7 +127,7 @@ module apf_l2_top
   logic [Banks-1:0] bank_write_valid, bank_write_ready;
   MemWriteReqT [Banks-1:0] bank_write;
   logic [Banks-1:0] bank_data_valid, bank_data_ready;
-  MemReadDataT bank_data;
+  MemReadDataT [Banks-1:0] bank_data;
   logic [Banks-1:0] bank_ack_valid;
   MemWriteAckT bank_ack;
   l2_bank_count_t [Banks-1:0] bank_count;
@@ -281,7 +281,7 @@ module apf_l2_top
         .mem_write_o       (bank_write[b]),
         .mem_write_ready_i (bank_write_ready[b]),
         .mem_data_valid_i  (bank_data_valid[b]),
-        .mem_data_i        (bank_data),
+        .mem_data_i        (bank_data[b]),
         .mem_data_ready_o  (bank_data_ready[b]),
         .mem_ack_valid_i   (bank_ack_valid[b]),
         .mem_ack_i         (bank_ack),
@@ -330,6 +330,7 @@ module apf_l2_top
 
   // MEMORY
   logic data_ready;
+  logic memory_error;
 
   apf_l2_mem_arbiter #(
       .Cfg        (Cfg),
@@ -349,6 +350,7 @@ module apf_l2_top
       .bank_data_valid_o (bank_data_valid),
       .bank_data_o       (bank_data),
       .bank_data_ready_i (bank_data_ready),
+      .data_hold_i       (sweep_busy),
       .bank_ack_valid_o  (bank_ack_valid),
       .bank_ack_o        (bank_ack),
       .mem_read_valid_o  (mem_read_req_valid_o),
@@ -364,8 +366,9 @@ module apf_l2_top
       .mem_ack_i         (mem_write_ack_i)
   );
 
-  // The banks hold read data back during the sweep, which also covers the reset
+  // The arbiter holds read data back during the sweep, which also covers the reset
   assign mem_read_data_ready_o = data_ready && rst_ni;
+  assign memory_error = mem_read_data_valid_i && mem_read_data_ready_o && mem_read_data_i.error;
 
   // OBSERVATIONS
   logic [DropW-1:0] obs_drop;
@@ -497,6 +500,7 @@ module apf_l2_top
     increment[5] = count_ports(req_taken, req_i, ReqWriteBack);
     increment[8] = IncW'(prefetch_taken);
     increment[9] = dropped_increment;
+    increment[13] = IncW'(memory_error);
     increment[14] = IncW'(obs_drop);
     increment[16] = discarded_increment;
     for (int b = 0; b < Banks; b++) begin
@@ -509,7 +513,6 @@ module apf_l2_top
       increment[10] = increment[10] + IncW'(bank_count[b].prefetch_fill);
       increment[11] = increment[11] + IncW'(bank_count[b].llc_hint);
       increment[12] = increment[12] + IncW'(bank_count[b].dirty_eviction);
-      increment[13] = increment[13] + IncW'(bank_count[b].memory_error);
       increment[15] = increment[15] + IncW'(bank_count[b].age_out);
     end
   end
