@@ -37,7 +37,6 @@ module apf_burst
 
   typedef struct packed {
     burst_t          burst;  // addr and count follow the next candidate
-    logic            fits;   // the next candidate lies in the trigger's region
     logic [AgeW-1:0] age;
   } slot_t;
 
@@ -66,7 +65,7 @@ module apf_burst
   assign live = enable_i && !flush_i && (used_q != '0);
   assign expired = head.age >= age_limit_i;
 
-  assign cand_valid_o = live && !expired && head.fits;
+  assign cand_valid_o = live && !expired;
   assign age_out_o = live && expired;
   assign fire = cand_valid_o && cand_ready_i;
 
@@ -83,7 +82,7 @@ module apf_burst
 
   assign last = (head.burst.count <= DegW'(1)) || !next_inside[head_q];
 
-  assign pop = live && (expired || !head.fits || (fire && last));
+  assign pop = live && (expired || (fire && last));
   assign advance = fire && !last;
 
   always_comb begin : p_cand
@@ -157,16 +156,12 @@ module apf_burst
       if (advance && (head_q == PtrW'(s))) begin
         slot_q[s].burst.addr  <= next_addr[s];
         slot_q[s].burst.count <= slot_q[s].burst.count - 1'b1;
-        slot_q[s].fits        <= next_inside[s];
       end
     end
     for (int k = 0; k < NumWrites; k++) begin
       if (write[k]) begin
         slot_q[write_slot[k]].burst <= burst_i[k];
-        slot_q[write_slot[k]].fits <= same_region(
-            line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
-        );
-        slot_q[write_slot[k]].age <= '0;
+        slot_q[write_slot[k]].age   <= '0;
       end
     end
   end
@@ -191,9 +186,15 @@ module apf_burst
   a_cand_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> head.burst.count != '0);
 
-  for (genvar k = 0; k < NumWrites; k++) begin : g_push_count
+  // An engine pushes only a burst whose first candidate lies in its region
+  for (genvar k = 0; k < NumWrites; k++) begin : g_push_checks
     a_push_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) push_i[k] |-> burst_i[k].count != '0);
+
+    a_push_in_region :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_i[k] |-> same_region(
+        line_of(burst_i[k].addr), burst_i[k].trigger_line, burst_i[k].region_2m
+    ));
   end
 
   a_drop_bounded :
@@ -201,6 +202,11 @@ module apf_burst
                    32'(drop_o) + 32'(accepted) <= 32'($countones(
       push_i
   )));
+
+  a_head_in_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (used_q != '0) |-> same_region(
+      line_of(head.burst.addr), head.burst.trigger_line, head.burst.region_2m
+  ));
 `endif
 
 endmodule
