@@ -28,7 +28,7 @@ data path carries a whole line in one beat.
               prefetch queue, event FIFO, response queue
 
    banks ─► memory arbiter ─► read request, write request ─► memory
-   memory ─► landing slots ─► read data (to the bank of its ID), write ack ─► banks
+   memory ─► read data (landing slots, then the bank of its ID), write ack ─► banks
    banks ─► observation queue ─► training lanes 0, 1 ─► apf_top
    banks ─► event FIFOs ─► feedback (one event a cycle) ─► apf_top
    APB4 ─► apf_l2_regs (control, flush, status, counters)
@@ -1405,7 +1405,8 @@ been measured.
   waiting in each bank.
 * 64 misses in flight (16 a bank) hide the memory latency. A miss costs its
   bank one slot and its fill two. Its read data waits in a landing slot only
-  while its bank's fill buffer is full or holds older landed read data.
+  while its bank's fill buffer is full or older read data of the bank is
+  landed.
 * With ``apf_top`` attached, a 60-cycle memory and the engine's kernels, the
   engine's coverage, accuracy and timeliness targets hold as they do against
   the engine testbench's L2 model.
