@@ -1024,23 +1024,27 @@ carries the write-back entries' writes.
 
 ``mem_read_data_ready_o`` is high while one of the ``LandingEntries`` landing
 slots of the memory arbiter is free, outside reset and the post-reset sweep.
-It does not depend on the ID, and a bank whose fill buffer is full does not
-hold back read data for the other banks.
+It does not depend on the ID. A bank whose fill buffer is full holds back
+read data for the other banks only once its own read data takes every slot,
+and the channel then waits for that bank's fill buffer.
 
 Read data goes only to the bank named by its ID. A bank takes at most one
 read data a cycle into its fill buffer (``FillEntries`` a bank), in a cycle in
 which the buffer has a free entry, and it takes its oldest landed read data
 first. Read data whose bank has a free entry and none of its own landed goes
-straight into the fill buffer in the cycle of its transfer, so its fill is not
-delayed. Other read data is written into a free slot and waits there for a
+straight into the fill buffer in the cycle of its transfer, so its fill waits
+only for the transfer. Other read data is written into a free slot and waits there for a
 free entry of its bank. An L2 reset empties the slots. An engine reset leaves
 them, and their fills go on as usual.
 
-The slots are sized for runs of read data for one bank. A fill buffer entry is
-held from its read data to the end of its fill's F, at least six cycles, so a
-bank takes at most two read data in seven cycles. From an empty fill buffer
-and empty slots, a run of 12 read data for one bank, one a cycle, leaves at
-most 8 in the slots, so the channel stays ready through it.
+The slots take runs of read data for one bank. A fill buffer entry is held
+from its read data to the end of its fill's F, at least six cycles, so a bank
+takes at most two read data in seven cycles. From an empty fill buffer and
+empty slots, a run of 12 read data for one bank, one a cycle, leaves at least
+8 in the slots. It leaves exactly 8, and the channel stays ready through the
+run, only when every fill issues in the cycle after its read data and the
+lines lie in different sets. A longer run, lines of one set or a fill that
+waits for a write-back entry take every slot, and the channel then waits.
 
 Read data waits in the fill buffer for its fill to issue. An entry is eligible
 while it is not in the pipeline and does not wait for a write-back entry and
@@ -1394,8 +1398,8 @@ or may not be counted.
 Latency and throughput
 ----------------------
 
-These are the L2's targets. The L2 has no testbench yet, so none of them has
-been measured.
+These are the L2's targets. The top-level tests that measure them are listed
+in the testbench document.
 
 * A read hit that meets no other op is valid on its response port at most 8
   cycles after its request transfer. The pipeline gives 7 (A in the cycle
@@ -1406,7 +1410,7 @@ been measured.
 * 64 misses in flight (16 a bank) hide the memory latency. A miss costs its
   bank one slot and its fill two. Its read data waits in a landing slot only
   while its bank's fill buffer is full or older read data of the bank is
-  landed.
+  landed, and in the memory while every slot is taken.
 * With ``apf_top`` attached, a 60-cycle memory and the engine's kernels, the
   engine's coverage, accuracy and timeliness targets hold as they do against
   the engine testbench's L2 model.
@@ -1510,6 +1514,21 @@ the cases that a test or a model must cover, with what the ports show.
    * - A dirty victim and no free write-back entry or data slot
      - A fill waits in the fill buffer, and an install goes back to the
        retry queue, until an entry and a slot are free
+   * - Read data of any bank while every landing slot is taken
+     - It is not taken and waits in the memory
+   * - Landed read data of a bank and new read data of the same bank in
+       one cycle, with a free fill buffer entry
+     - The landed read data goes into the fill buffer, and the new read
+       data lands
+   * - New read data that goes straight into one bank's fill buffer while
+       another bank takes landed read data
+     - Both go in, each into its own bank
+   * - Landed read data at an L2 reset, and at an engine reset
+     - An L2 reset empties the slots. An engine reset keeps them, and
+       their fills go on.
+   * - Landed read data with an error
+     - It is counted in memory errors at its transfer, and its fill
+       answers as a fill with an error
    * - A blocker that goes away before its retry entry is written
      - The entry is eligible in the first cycle after it is written
    * - Several retry entries eligible in one cycle
