@@ -764,11 +764,15 @@ exist yet, so every test named below is planned and none has run.
        ``l2_fill_waits_for_wb_entry`` and ``l2_install_waits_for_wb_entry``
        (planned)
 
-Faults found in the released RTL
---------------------------------
+Faults found in the RTL
+-----------------------
 
-Tests written from the specifications found these faults after the engine's
-release. Each fix has a test that failed before it and passes after it.
+Tests written from the specifications found N-37, L2-14 and L2-15 in the
+RTL, N-37 after the engine's release. Each fix has a test that failed before
+it and passes after it. The fix of L2-14 adds landing slots to the L2's
+memory arbiter, which changed the architecture, so it got the same review
+from the requirements and the changed specification (L2-16 to L2-19). Those
+four were faults of the specification's text and are fixed there.
 
 .. list-table::
    :header-rows: 1
@@ -794,6 +798,21 @@ release. Each fix has a test that failed before it and passes after it.
        its region.
      - ``latency6_empty_burst``, ``stride_empty_bursts``, ``make formal``
        (the offset test against the full add)
+   * - L2-14
+     - L2-fill prefetches of consecutive absent lines offered one a cycle
+       with a 60-cycle memory fill 0.42 a cycle, and 58% of those taken are
+       dropped at the prefetch MSHR limit. Read data was taken only while
+       every bank's fill buffer had a free entry, and an entry is held at
+       least six cycles, so a short run of read data for one bank held the
+       channel for all four. Two unit-stride read-miss streams moved 0.39
+       lines a cycle.
+     - high
+     - Eight landing slots in the memory arbiter, shared by the banks. Ready
+       is high while a slot is free, each bank takes its oldest landed read
+       data while its fill buffer has room, and read data for a bank with
+       room and nothing landed goes straight in.
+     - ``l2_prefetch_fill_rate``, ``l2_stream_misses``, ``sys_event_limit``,
+       ``l2-unit-mem_arbiter``
    * - L2-15
      - ``PFAGE`` is 1 and three prefetches of bank 0 wait behind fills. A
        write raises ``PFAGE`` above the head's age, the head is no longer
@@ -804,3 +823,35 @@ release. Each fix has a test that failed before it and passes after it.
      - The assertion also accepts a limit that rose. The queue was right
        and is unchanged.
      - ``l2_pfage_raise``, ``l2-unit-pfq``
+   * - L2-16
+     - Twelve read data for one bank and one set, one a cycle, from empty
+       fill buffers. The specification said such a run leaves at most 8
+       landed, but the fills' same-set spacing leaves 8 landed one cycle
+       early, and the twelfth waits.
+     - medium
+     - The run leaves at least 8, exactly 8 only when every fill issues at
+       once in different sets, and longer runs take every slot.
+     - Specification text
+   * - L2-17
+     - Bank 0's read data takes every slot while its fill buffer is full, and
+       read data for an idle bank 1 then waits three cycles in the memory,
+       or as long as bank 0's fills wait for write-back entries. The
+       specification said a full bank holds back no other bank's read data.
+     - medium
+     - Stated: a bank holds back the others once its own read data takes
+       every slot, because ready cannot depend on the ID.
+     - Specification text, ``l2-unit-mem_arbiter`` (a stopped bank fills the
+       slots and stops the channel)
+   * - L2-18
+     - The meeting cases had no rows for the slots (every slot taken, a drain
+       and a new read data of one bank in one cycle, resets with data
+       landed, landed data with an error).
+     - low
+     - Rows added.
+     - Specification text
+   * - L2-19
+     - The latency section said that no target had been measured, although
+       the top-level tests measure them.
+     - low
+     - It names the testbench document's figures.
+     - Specification text
