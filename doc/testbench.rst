@@ -1287,26 +1287,25 @@ l2-tests`` on the first complete L2 RTL, at full size.
    * - Prefetch memory reads a cycle with the prefetch port always valid, and
        read hit latency beside them
      - none
-     - 0.42 a cycle with 0.94 events a cycle, hits up to 27 cycles
+     - 0.83 a cycle with 1.00 events a cycle, hits up to 14 cycles
      - ``l2_event_rate``
    * - L2-fill prefetches of absent lines filled a cycle, no demand traffic,
        60-cycle memory, one offered every 2 cycles and every cycle
      - 0.5 at both rates, none dropped at one every 2 cycles
-     - 0.500 with none dropped and read data held back in 24% of cycles;
-       0.420 with 58% of those taken dropped and read data held back in 58%
-       of cycles (missed)
+     - 0.500 with none dropped; 0.639 with 36% of those taken dropped at the
+       prefetch MSHR limit. Read data is never held back at either rate.
      - ``l2_prefetch_fill_rate``
    * - Two unit-stride read-miss streams, one a port, 60-cycle memory
      - 64 misses in flight
-     - 0.346 lines a cycle, 61.7 misses in flight on average and 64 at most,
-       read data held back in 65% of cycles
+     - 0.835 lines a cycle, 58.3 misses in flight on average and 64 at most,
+       read data never held back
      - ``l2_stream_misses``
 
 The hit latency meets its target with no cycle to spare, one cycle more than
 the seven that the specification's pipeline description gives.
 
-The last two rows come from a later version of the RTL than the others. We
-take the specification's "about one every two cycles" as at least 0.48 filled
+Every row comes from ``make l2-tests`` on this version of the RTL. We take
+the specification's "about one every two cycles" as at least 0.48 filled
 prefetches a cycle at one offered every cycle, and at one every 2 cycles every
 prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
 counted when the prefetch's line is read from memory with the prefetch kind.

@@ -231,7 +231,7 @@ full-size synthesis, and a second, resumed from global routing, passed
 netlist of the whole reduced build. Started from X, the netlist must leave
 reset with every control output known, and a unit-stride sequence must give
 the prefetches that the stride rules give at the reset settings. It passed on
-this version (160,484 cells, 53 of 53 prefetches). The same test runs on the RTL under
+this version (160,883 cells, 53 of 53 prefetches). The same test runs on the RTL under
 Verilator (`make gate-rtl`), because Icarus does not read the package, and
 passed too.
 
@@ -271,6 +271,10 @@ block is in development: the test failures below are open.
   line.
 - Prefetch queue with L2 fills and LLC-only hints, an age limit, event-space
   backpressure and the engine-reset drain.
+- Eight read-data landing slots in the memory arbiter, shared by the banks,
+  so the read-data channel is ready while a slot is free and one bank's full
+  fill buffer does not stop another bank's read data until its own read data
+  takes every slot.
 - A reduced build under `APF_SMALL` (2 banks of 16 sets of 4 ways).
 
 `make lint` and `make elab` check the L2 at both builds, and `make test` runs
@@ -287,29 +291,32 @@ message model explored 995,019 states in 119 s and the pipeline model
 | Read hits a cycle, two ports to two banks | 2 | 2.00, also with 4 retries waiting in each bank | l2_two_hits, l2_retry_throughput |
 | Misses in flight | 64 | 64 | l2_misses_in_flight |
 | Misses in flight, dirty sweep of 40,960 lines | 64 | 64 at most, 62.2 on average | l2_dirty_sweep |
+| L2-fill prefetches filled a cycle, no demand traffic, one offered every 2 cycles and every cycle | 0.5 | 0.500 with none dropped, 0.639 | l2_prefetch_fill_rate |
+| Two unit-stride read-miss streams, one a port | 64 misses in flight | 0.835 lines a cycle, 64 misses in flight at most | l2_stream_misses |
+| Prefetch memory reads a cycle, prefetch port always valid | none | 0.828, read hits beside them at most 14 cycles | l2_event_rate |
 | System, unit stride (array_sweep) | 90%, 80%, 80% | 100.0%, 99.8%, 100.0% | sys_unit_stride |
-| System, struct strides of 24, 48, 80, 96 and 160 bytes: timeliness | 80% | 99.9%, 99.9%, 78.9%, 74.7%, 57.7% (coverage and accuracy 99.5% or more) | sys_struct_strides, sys_const_stride |
+| System, struct strides of 24, 48, 80, 96 and 160 bytes: timeliness | 80% | 99.9%, 99.9%, 79.0%, 74.8%, 57.9% (coverage and accuracy 99.5% or more) | sys_struct_strides, sys_const_stride |
 | System, list walk, second pass | 50% | 99.2% | sys_list_walk |
 | System, strides of 4, 8 and 16 lines | none | 99.6% coverage each, prefetches taken by bank 259, 259, 259, 260 | sys_strides_banks |
 | System, covered lines at one read every 3 cycles | none | 0.330 a cycle, 0.662 events a cycle, no read waiting | sys_event_rate |
+| System, covered lines at one read every 2 cycles | none | 0.491 a cycle, 0.988 events a cycle, reads waiting 5 read-cycles at the ports (32 without the engine) | sys_event_limit |
 
 Known issues of the L2:
 
 - With the engine attached, struct strides of 80, 96 and 160 bytes miss the
   80% timeliness target (`sys_struct_strides`, `sys_const_stride`, listed as
-  failing). About 4,140 reads of each trace late-merge in the first epoch,
-  where a prefetch reaches the L2 a median 59 cycles before its demand and
-  takes 77 cycles to fill.
-- At one unit-stride read every 2 cycles with the engine attached, reads wait
-  25,095 read-cycles at the ports and 7,002 of 7,963 prefetches are dropped,
-  against no wait without the engine (`sys_event_limit`, listed as failing).
+  failing). About 4,130 reads of each trace late-merge, about one epoch of
+  accesses. On the RTL before the landing slots, a prefetch in the first
+  epoch reached the L2 a median 59 cycles before its demand and took 77
+  cycles to fill.
 - Reads of two ports taken in one cycle are observed bank 0 first, so the
   engine can see a pair reversed, and timeliness on such a stride stream
-  falls to 21% (`sys_strides_banks`, no target).
-- A probe of the L2 alone, outside the test list, that offered two
-  unit-stride read misses a cycle with the engine disabled moved 0.38 lines a
-  cycle with 29,465 retries, so streaming misses from both ports do not yet
-  keep 64 misses in flight. The cause is not yet found.
+  falls to 19% to 29% (`sys_strides_banks`, no target).
+- One bank's read data can take every landing slot while that bank's fill
+  buffer is full, and read data for the other banks then waits in the memory
+  (stated in the specification).
+- The landing slots have not been through synthesis, so their timing at
+  575 MHz and their area are not measured.
 - The reference model does not check the age-limit timing, the event
   backpressure rate or the retries counter, bounds the read hit, miss, merge
   and write-back miss counters only while traffic runs, and does not model the
