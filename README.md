@@ -153,32 +153,38 @@ test 623 s, mutants 702 s, coverage 1,079 s, side by side).
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
 before placement, on data pins. The run on the RTL of this version gave
-524,657 cells and 94,810 um2 (about 25,350 um2 of it in the macros), no
-failing endpoint, and these worst slacks per unit, every one above the 261 ps
-(15% of the period) that the release asks for:
+529,551 cells and 94,538 um2, no failing endpoint, and these worst slacks per
+unit. Every unit but `apf_corr` is above the 261 ps (15% of the period) that
+the release asks for:
 
 | Unit | Worst slack |
 |---|---|
-| apf_train | +599.9 ps |
-| apf_stride | +373.4 ps |
-| apf_stream | +406.0 ps |
-| apf_spatial | +481.2 ps |
-| apf_corr | +351.1 ps |
-| apf_issue | +591.3 ps |
-| apf_feedback | +657.5 ps |
-| apf_regs | +616.6 ps |
-| block outputs | +486.8 ps |
+| apf_train | +510.7 ps |
+| apf_stride | +352.1 ps |
+| apf_stream | +371.6 ps |
+| apf_spatial | +452.0 ps |
+| apf_corr | +148.8 ps |
+| apf_issue | +561.9 ps |
+| apf_feedback | +578.4 ps |
+| apf_regs | +581.6 ps |
+| block outputs | +485.4 ps |
 
-The first run of the skewed successor table gave the correlation engine
-+13.0 ps, on a path from the training count through the far write's stamp
-compare and way select into the held entries. The compare now runs in the
-cycle that registers the far write's read data, against the count that the
-write slot will have.
+The correlation engine's worst path runs from the far write's registered
+read data into the held entries, through one x1 cell that drives 18 loads
+unbuffered for 531 ps. Its logic is the same as in the run before this
+version, which gave +351.1 ps, because its only change since is two
+assertions, so we take the difference to come from the technology mapping.
+Before placement the synthesis does not resize or buffer, and the layout of
+`apf_corr` met +144.2 ps. The first run of the skewed successor table gave
+the correlation engine +13.0 ps, on a path from the training count through
+the far write's stamp compare and way select into the held entries. The
+compare now runs in the cycle that registers the far write's read data,
+against the count that the write slot will have.
 
 ### Layout
 
 `make pnr` places and routes the reduced build (`APF_SMALL`) on ASAP7 at
-575 MHz. The whole reduced build synthesizes to 160,484 cells, past the
+575 MHz. The whole reduced build synthesizes to 160,883 cells, past the
 40,000 above which the requirements let the layout run at reduced sizes or
 unit by unit, so we run it unit by unit at the reduced sizes. Each unit is
 the top of its own run (`make pnr UNIT=stride` builds `apf_stride` in
@@ -336,6 +342,10 @@ Each line is a known gap of this version and its reason.
   test in front of the FIFO's write and drop logic. The release layout
   before it met +56.3 ps. The engine is therefore not signed off in this
   version.
+- In `make synth` the correlation engine's worst slack is +148.8 ps, below
+  the 261 ps margin of the release, on a net of 18 loads that the mapping
+  left on one x1 cell. Its logic is unchanged since the run that gave
+  +351.1 ps.
 - Uniform random lines over 4 MiB provoke no candidate from any engine, so
   `perf_random_lines` passes without demonstrating the throttle. The random
   runs and recurring random lines (`perf_random_runs`, `perf_random_reuse`)
