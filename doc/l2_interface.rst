@@ -341,6 +341,10 @@ One struct (``l2_cfg_t`` in ``rtl/apf_l2_pkg.sv``) sizes the whole L2.
      - Free event entries a prefetch needs
      - 6
      - 4
+   * - ``EventCredits``
+     - Event budget of the prefetch port, in events
+     - 16
+     - 8
    * - ``ObsEntries``
      - Observation queue entries
      - 8
@@ -1071,6 +1075,7 @@ Prefetch queue
 * the prefetch queue of every bank has a free entry;
 * the event FIFO of every bank has at least ``EventMargin`` entries that are
   neither full nor reserved.
+* the event budget holds at least two credits.
 
 A prefetch that is taken goes into the queue of its line's bank
 (``PrefetchEntries`` a bank, first in first out). The head issues as a
@@ -1090,13 +1095,29 @@ a drop op ahead of the request ports, so a limit of ``N`` acts after between
 A drop ends with a fill done without victim. After an engine reset every
 queue is emptied and the port waits for the drain (see Resets).
 
-Event backpressure. The feedback port carries one event a cycle, and every
-filled L2 prefetch costs two events, its fill done and later its first use or
-eviction. The margin makes the prefetch queue, and then the prefetch port,
-wait while the event FIFOs back up, so that demand ops keep their event space
-in steady traffic. Filled prefetches are therefore limited to about one every
-two cycles over the whole L2, 32 bytes a cycle or 18.4 GB/s at 575 MHz, which
-is above a core's share of memory bandwidth.
+Event budget. The feedback port carries one event a cycle. An L2-fill
+prefetch causes at most two events, its fill done and later one of first use,
+late merge or eviction unused, and an LLC-only prefetch causes one, its fill
+done. The port keeps a budget of at most ``EventCredits`` credits, full after
+a reset of the L2. In every cycle the budget gains one credit, loses two when
+an L2-fill prefetch is taken and one when an LLC-only prefetch is taken, and
+is then limited to ``EventCredits``. The port is ready only while the budget
+holds two credits or more, so ready does not depend on the prefetch offered.
+The prefetches taken therefore never promise the feedback port more than one
+event a cycle beyond the budget's ``EventCredits``. An engine reset, a flush
+and the prefetch enable leave the budget as it is.
+
+Event backpressure. The margin makes the prefetch queue, and then the prefetch
+port, wait while the event FIFOs back up, and the budget keeps the events of
+the prefetches taken within the feedback port's rate before they happen. A
+prefetch that misses writes its fill done a memory latency after it was
+taken, so the margin of the moment alone would let the port take more
+prefetches than their fills can report, and the fills would then take the
+event space of demand ops. From a full budget, L2-fill prefetches offered
+every cycle are taken ``EventCredits - 1`` cycles in a row and then one every
+two cycles. Filled prefetches are thus limited to one every two cycles over
+the whole L2, 32 bytes a cycle or 18.4 GB/s at 575 MHz, which is above a
+core's share of memory bandwidth.
 
 Events
 ------

@@ -46,6 +46,7 @@ package apf_l2_pkg;
     int unsigned RequestEntries;  // input queue of each request port
     int unsigned EventEntries;  // event FIFO, per bank
     int unsigned EventMargin;  // free event entries a prefetch needs
+    int unsigned EventCredits;  // event budget of the prefetch port, 2 or more
     int unsigned ObsEntries;  // observation queue
   } l2_cfg_t;
 
@@ -65,6 +66,7 @@ package apf_l2_pkg;
       RequestEntries: 2,
       EventEntries: 16,
       EventMargin: 6,
+      EventCredits: 16,
       ObsEntries: 8
   };
 
@@ -85,6 +87,7 @@ package apf_l2_pkg;
       RequestEntries: 2,
       EventEntries: 14,
       EventMargin: 4,
+      EventCredits: 8,
       ObsEntries: 4
   };
 
