@@ -446,6 +446,8 @@ module apf_stride
 
   // BURST FIFO
   logic [$clog2(NumWrites+1)-1:0] dropped;
+  logic [1:0] dropped_q;
+  logic age_out;
 
   apf_burst #(
       .Depth    (Cfg.BurstDepth),
@@ -463,10 +465,21 @@ module apf_stride
       .cand_o      (cand_o),
       .cand_ready_i(cand_ready_i),
       .drop_o      (dropped),
-      .age_out_o   (events_o.burst_age_out)
+      .age_out_o   (age_out)
   );
 
-  assign events_o.burst_drop = 2'(dropped);
+  // The drop count follows the region test of both writes, so it leaves through a register to keep
+  // that test off the output path. Its counter moves one cycle later than the other counters.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_drop_q
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= 2'(dropped);
+    end
+  end
+
+  assign events_o.burst_drop = dropped_q;
+  assign events_o.burst_age_out = age_out;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
