@@ -8,6 +8,7 @@ module apf_l2_top
   import apf_pkg::ApbAddrW;
   import apf_pkg::ApbDataW;
   import apf_pkg::ApbStrbW;
+  import apf_pkg::FillLlc;
   import apf_l2_pkg::*;
 #(
     parameter l2_cfg_t Cfg = L2DefaultCfg,
@@ -82,6 +83,7 @@ module apf_l2_top
   localparam int unsigned RemovedW = $clog2(Cfg.PrefetchEntries + 1);
   localparam int unsigned DropW = $clog2(Banks + 1);
   localparam int unsigned TickW = $clog2(TickCycles);
+  localparam int unsigned BudgetW = $clog2(Cfg.EventCredits + 1);
 
   // Counter increments, as the register slave sizes them
   localparam int unsigned NumCounters = 17;
@@ -96,6 +98,11 @@ module apf_l2_top
   // Each bank discards at most one fill done a cycle and the event merge one more
   if (Banks + 1 >= (1 << IncW)) begin : g_bad_increment
     $error("apf_l2_top needs the discarded fill dones of one cycle to fit one increment");
+  end
+
+  // An L2-fill prefetch spends two credits
+  if (Cfg.EventCredits < 2) begin : g_bad_budget
+    $error("apf_l2_top needs an event budget of two or more credits");
   end
 
   // SETTINGS AND STATUS
@@ -217,15 +224,37 @@ module apf_l2_top
   logic prefetch_room_all;
   logic prefetch_taken;
   logic [BankW-1:0] prefetch_bank;
+  logic [BudgetW-1:0] budget_q;  // event credits
 
   assign prefetch_ready_o = rst_ni && pf_rst_ni && !sweep_busy && !drain && prefetch_enable &&
-                            !flush_busy && &bank_prefetch_space && prefetch_room_all;
+                            !flush_busy && &bank_prefetch_space && prefetch_room_all &&
+                            budget_q >= BudgetW'(2);
   assign prefetch_taken = prefetch_valid_i && prefetch_ready_o;
   assign prefetch_bank = BankW'(l2_bank(prefetch_i.line, BankW));
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       bank_prefetch_valid[b] = prefetch_taken && prefetch_bank == BankW'(b);
+    end
+  end
+
+  // EVENT BUDGET
+  // The limit applies after the spend, so a full budget that takes an L2-fill prefetch keeps
+  // EventCredits - 1. An engine reset leaves the budget alone, because the prefetches taken
+  // before it still fill and report their first use or eviction.
+  logic [1:0] budget_spent;
+  logic [BudgetW:0] budget_left;
+
+  assign budget_spent = !prefetch_taken ? 2'd0 : (prefetch_i.fill == FillLlc) ? 2'd1 : 2'd2;
+  assign budget_left  = {1'b0, budget_q} + (BudgetW + 1)'(1) - (BudgetW + 1)'(budget_spent);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= BudgetW'(Cfg.EventCredits);
+    end else if (budget_left > (BudgetW + 1)'(Cfg.EventCredits)) begin
+      budget_q <= BudgetW'(Cfg.EventCredits);
+    end else begin
+      budget_q <= BudgetW'(budget_left);
     end
   end
 
@@ -577,6 +606,17 @@ module apf_l2_top
 
   a_backlog_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_total < SumW'(1 << BacklogW));
+
+  a_budget_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) budget_q <= BudgetW'(Cfg.EventCredits));
+
+  a_budget_covers_spend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   {1'b0, budget_q} >= (BudgetW + 1)'(budget_spent));
+
+  a_budget_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prefetch_ready_o |-> budget_q >= BudgetW'(2));
 `endif
 
 endmodule
