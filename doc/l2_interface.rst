@@ -4,11 +4,11 @@ Aylmer-PF L2 interface specification
 ``apf_l2_top`` is the private L2 of one core and the L2 that the Aylmer-PF
 engine (``apf_top``) was built to sit beside. It is a 2 MiB, 16-way,
 write-back and write-allocate cache in four banks. It is non-blocking, with 16
-MSHRs a bank that merge up to four reads each, and it takes one prefetch a
-cycle from the engine into a prefetch queue. It sends the engine the
-observations and events of the engine's L2 contract. Two request ports and
-two response ports face the core's L1, four channels face the memory, and the
-registers sit behind an APB4 slave. The L2 also works alone, with the prefetch
+MSHRs a bank that merge up to four reads each, and it takes up to one
+prefetch a cycle from the engine into a prefetch queue. It sends the engine
+the observations and events of the engine's L2 contract. Two request ports
+and two response ports face the core's L1, four channels face the memory, and
+the registers sit behind an APB4 slave. The L2 also works alone, with the prefetch
 port idle and the training and feedback outputs left open.
 
 The block runs in one clock domain (``clk_i``, the L2 clock, 575 MHz on ASAP7)
@@ -342,7 +342,7 @@ One struct (``l2_cfg_t`` in ``rtl/apf_l2_pkg.sv``) sizes the whole L2.
      - 6
      - 4
    * - ``EventCredits``
-     - Event budget of the prefetch port, in events
+     - Event budget of the prefetch port, in events, 2 or more
      - 16
      - 8
    * - ``ObsEntries``
@@ -723,8 +723,9 @@ follow:
   entries waiting, six new requests can be in the window, so a bank still
   takes one op a cycle.
 * Event FIFO: 16 entries, 12 for six ops of two events and 4 more. A
-  prefetch needs ``EventMargin`` (6) entries free and unreserved, which
-  leaves demand ops their space while prefetch events back up.
+  prefetch needs ``EventMargin`` (6) entries free and unreserved. With the
+  event budget of the prefetch port, this leaves demand ops their space while
+  prefetch events back up (see Prefetch queue).
 * Response queue: ``Targets + 6`` entries (10), so a fill with four targets
   can issue while five ops ahead of it hold one entry each.
 
@@ -1074,7 +1075,7 @@ Prefetch queue
 * prefetch enable (``CTRL`` bit 0) is set and no flush is in progress;
 * the prefetch queue of every bank has a free entry;
 * the event FIFO of every bank has at least ``EventMargin`` entries that are
-  neither full nor reserved.
+  neither full nor reserved;
 * the event budget holds at least two credits.
 
 A prefetch that is taken goes into the queue of its line's bank
@@ -1096,28 +1097,53 @@ A drop ends with a fill done without victim. After an engine reset every
 queue is emptied and the port waits for the drain (see Resets).
 
 Event budget. The feedback port carries one event a cycle. An L2-fill
-prefetch causes at most two events, its fill done and later one of first use,
-late merge or eviction unused, and an LLC-only prefetch causes one, its fill
-done. The port keeps a budget of at most ``EventCredits`` credits, full after
-a reset of the L2. In every cycle the budget gains one credit, loses two when
+prefetch causes at most two events, its fill done and one of late merge,
+first use or evicted unused. A late merge comes before the fill done, and a
+first use or an evicted unused can come long after it. An LLC-only prefetch
+causes one event, its fill done. A prefetch that is dropped or whose fill has
+an error causes only its fill done, and one removed at an engine reset may
+cause none, but the budget charges every prefetch by its ``fill`` field
+alone.
+
+The port keeps a budget of at most ``EventCredits`` credits, full after a
+reset of the L2. In every cycle the budget gains one credit, loses two when
 an L2-fill prefetch is taken and one when an LLC-only prefetch is taken, and
 is then limited to ``EventCredits``. The port is ready only while the budget
-holds two credits or more, so ready does not depend on the prefetch offered.
-The prefetches taken therefore never promise the feedback port more than one
-event a cycle beyond the budget's ``EventCredits``. An engine reset, a flush
-and the prefetch enable leave the budget as it is.
+holds two credits or more, so ready does not depend on the prefetch offered
+and the budget never falls below one. In any ``n`` consecutive cycles the
+port therefore takes prefetches that cause at most ``n + EventCredits - 1``
+events.
+
+The budget gains its credit in every cycle, also during an engine reset, a
+drain, a flush and while prefetch enable is clear, and none of these refills
+or empties it. Prefetches taken before an engine reset still report their
+first use or eviction, so a refill there would let the port promise those
+events twice. A cycle in which the port is not ready takes nothing, so the
+budget holds two credits or more in the first cycle after any other
+condition of ready has held the port low.
 
 Event backpressure. The margin makes the prefetch queue, and then the prefetch
 port, wait while the event FIFOs back up, and the budget keeps the events of
-the prefetches taken within the feedback port's rate before they happen. A
-prefetch that misses writes its fill done a memory latency after it was
-taken, so the margin of the moment alone would let the port take more
-prefetches than their fills can report, and the fills would then take the
-event space of demand ops. From a full budget, L2-fill prefetches offered
-every cycle are taken ``EventCredits - 1`` cycles in a row and then one every
-two cycles. Filled prefetches are thus limited to one every two cycles over
-the whole L2, 32 bytes a cycle or 18.4 GB/s at 575 MHz, which is above a
-core's share of memory bandwidth.
+the prefetches taken within the feedback port's rate on average. A prefetch
+that misses writes its fill done a memory latency after it was taken, so the
+margin of the moment alone would let the port take more prefetches than their
+fills can report, and the fills would then take the event space of demand
+ops. From a full budget, and while nothing else holds the port low, L2-fill
+prefetches offered every cycle are taken ``EventCredits - 1`` cycles in a row
+and then one every two cycles. This sets the limit on filled prefetches given
+in Latency and throughput, 32 bytes a cycle or 18.4 GB/s at 575 MHz, which is
+above a core's share of memory bandwidth.
+
+The budget spaces the prefetches taken and not their events. The fill done of
+a miss comes when the memory returns the line, and a first use when a demand
+read hits the line, so the events of a stretch of cycles can outnumber its
+cycles. At the limit the budget gains credits exactly as fast as the port
+sends events, so a backlog left by such a stretch drains only once fewer
+prefetches are taken. Note that a read hit of a marked line reports a first
+use, so two such hits a cycle make two events a cycle. Once the event FIFOs of
+their banks are full, these reads wait for event space and the hits fall to
+about one a cycle, short of the two read hits a cycle of Latency and
+throughput.
 
 Events
 ------
@@ -1563,6 +1589,21 @@ the cases that a test or a model must cover, with what the ports show.
    * - Event space below the margin in a bank
      - The bank's prefetches wait and the prefetch port is not ready.
        Demand ops go on.
+   * - L2-fill prefetches offered every cycle from a full event budget,
+       with nothing else holding the port
+     - ``EventCredits - 1`` are taken in a row, then one every two cycles.
+       LLC-only prefetches offered every cycle are taken every cycle.
+   * - An event budget below two credits
+     - The prefetch port is not ready, whatever prefetch is offered. The
+       budget holds two credits again in the next cycle.
+   * - An engine reset, a drain or a flush with the event budget low
+     - The budget gains a credit a cycle throughout, and a prefetch
+       presented in the first cycle after the port's other conditions hold
+       again is taken
+   * - Read hits of marked lines in two banks, one on each port in every
+       cycle
+     - Each reports a first use. Once the event FIFOs of the two banks are
+       full, the reads wait for event space and about one a cycle is taken
    * - A prefetch at the age limit
      - It issues as a drop op ahead of new requests and gets a fill done
    * - A flush command and traffic
@@ -1697,6 +1738,8 @@ The model leaves out:
   of the age limit (a queued prefetch may age out at any time).
 * The contents of events (source, victim), observations, counters, registers,
   the post-reset sweep and the reset of the L2.
+* The event margin and the event budget of the prefetch port, because the
+  model has no event FIFO.
 * The order of the retry queue and the fill buffer as a property. No check
   depends on it, and a copy of the model that issues the newest eligible entry
   first also passes.
@@ -1904,8 +1947,8 @@ What the model leaves out:
   source, and observations are not modelled. With three requests and
   prefetches at most, the response queue could not fill at this size.
 * LLC-only prefetches and the hint register, aged drops, the flush and its
-  walk, the post-reset sweep, resets, registers and the event margin of the
-  prefetch queue.
+  walk, the post-reset sweep, resets, registers, the event margin of the
+  prefetch queue and the event budget of the prefetch port.
 * Backpressure of the memory channels, and write-back entries apart from
   data slots.
 * A full target list, which needs three reads of one line and so two IDs on
