@@ -774,6 +774,23 @@ memory arbiter, which changed the architecture, so it got the same review
 from the requirements and the changed specification (L2-16 to L2-19). Those
 four were faults of the specification's text and are fixed there.
 
+The event budget that the specification then gave the prefetch port was
+reviewed against the whole L2 specification and the engine's side of the
+prefetch port before its RTL was written (L2-20 to L2-26). We went through the
+events of a prefetch in every outcome: a hit, a miss, a merge, a drop at the
+prefetch MSHR limit, an age-out, a flush drop, a hint, an engine reset, a fill
+with an error, an eviction by a fill, an install or a walk step, a write-back
+over a marked line and a late merge. An L2-fill prefetch causes at most two
+events in each, and an LLC-only prefetch at most one, as the budget charges.
+We found no way for the budget to starve or deadlock the port or the engine.
+It gains a credit in every cycle, so it holds the port low for one cycle at a
+time, and the engine's in-flight timeout only counts and never frees an entry.
+The sizes fit as well. A burst of ``EventCredits - 1`` L2-fill prefetches (15
+at full size, 7 reduced) promises 30 or 14 events ahead of the port's rate,
+against 64 or 28 event FIFO entries, and its fill dones come no faster on
+average than the read data channel's one line a cycle. The fixes of L2-20 to
+L2-26 are proposed changes of the specification's text.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 38 8 30 18
@@ -855,3 +872,91 @@ four were faults of the specification's text and are fixed there.
      - low
      - It names the testbench document's figures.
      - Specification text
+   * - L2-20
+     - The budget text said that an engine reset, a flush and the prefetch
+       enable leave the budget as it is, which reads as a budget that stops
+       gaining credits. Frozen at one credit, it keeps the port low in the
+       first cycle after an engine reset whose drain has ended, against
+       Resets, and after a flush, against the flush's last step.
+     - medium
+     - Proposed: the budget gains its credit in every cycle, also during an
+       engine reset, a drain, a flush and while prefetch enable is clear, and
+       none of these refills or empties it. It then holds two credits in the
+       first cycle after any other condition has held the port low.
+     - None yet (stimulus: L2-fill prefetches of present lines every cycle
+       until the port is not ready, then the engine held in reset for 10
+       cycles and a prefetch offered in the first cycle after it)
+   * - L2-21
+     - The text said that the budget keeps the events of the prefetches
+       taken within the feedback port's rate before they happen. It spaces
+       the prefetches and not their events. First uses come when demand
+       reads hit marked lines, so read hits of marked lines in two banks,
+       one on each port every cycle, make two events a cycle. Once the two
+       banks' event FIFOs are full the reads wait for event space and about
+       one a cycle is taken, short of the targets of two read hits a cycle
+       and of no demand op waiting for event space. At the limit of one
+       filled prefetch every two cycles the budget refills exactly at the
+       port's rate, so any backlog drains only once fewer prefetches come.
+     - medium
+     - Proposed: the specification says that the budget bounds the events
+       on average, and states the marked-hit case as a limit beside the
+       targets, which stay as the requirements give them. A feedback port of
+       two events a cycle, or a first use that is not reported while the
+       event FIFO is full, would remove the limit and needs a change of the
+       engine's contract.
+     - None yet (stimulus: 400 L2-fill prefetches in each of banks 0 and 1,
+       filled, then reads of them on port 0 to bank 0 and port 1 to bank 1
+       in every cycle)
+   * - L2-22
+     - The count of a prefetch's events named its fill done and "later" one
+       of first use, late merge or "eviction unused". A late merge comes
+       before the fill done, the event is called evicted unused, and the
+       text did not say that a drop, a fill with an error or an engine
+       reset causes fewer events than the budget charges.
+     - low
+     - Proposed: the order and the name corrected, and the overcharge
+       stated, since the budget charges by the ``fill`` field alone.
+     - Specification text, proposed
+   * - L2-23
+     - The bound "never promise the feedback port more than one event a
+       cycle beyond the budget's ``EventCredits``" cannot be checked as
+       written, and the burst of ``EventCredits - 1`` L2-fill prefetches
+       holds only while nothing else holds the port low.
+     - low
+     - Proposed: in any ``n`` consecutive cycles the port takes prefetches
+       that cause at most ``n + EventCredits - 1`` events, and the budget
+       never falls below one credit. The burst is stated for a port that
+       nothing else holds low.
+     - Specification text, proposed, and an assertion for the RTL
+   * - L2-24
+     - ``EventCredits`` below two leaves the port never ready. Only the
+       package's comment gave the range, and the configuration table gave
+       none.
+     - low
+     - Proposed: the configuration table gives 2 or more, and the RTL
+       checks it at elaboration.
+     - Specification text, proposed
+   * - L2-25
+     - The budget left sentences that were untrue or said twice. The
+       overview said that
+       the L2 takes one prefetch a cycle. The event FIFO's sizing said the
+       margin alone leaves demand ops their space. The ready conditions
+       ended one bullet early. The limit of one filled prefetch every two
+       cycles was given both as a consequence of the budget and as a target,
+       and the testbench document still reads it as "about one every two
+       cycles".
+     - low
+     - Proposed: up to one prefetch a cycle, the margin together with the
+       budget, the list's punctuation, and the limit given once, as the
+       target, with the budget paragraph pointing to it. The testbench
+       document needs the same change of wording.
+     - Specification text, proposed
+   * - L2-26
+     - The meeting cases had no rows for the budget, and neither model's
+       list of what it leaves out named the budget.
+     - low
+     - Proposed: rows for a burst from a full budget, a budget below two
+       credits, an engine reset, a drain or a flush with the budget low, and
+       read hits of marked lines on both ports. Both models list the budget,
+       and the message model the event margin too, as left out.
+     - Specification text, proposed
