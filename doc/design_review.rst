@@ -791,6 +791,18 @@ against 64 or 28 event FIFO entries, and its fill dones come no faster on
 average than the read data channel's one line a cycle. The fixes of L2-20 to
 L2-26 are proposed changes of the specification's text.
 
+We then read the budget's RTL in the L2 top level against the specification
+and the fixes proposed here, and found no disagreement. The budget register is
+full after a reset of the L2, is limited after the spend, and gains its credit
+through engine resets, drains and flushes, as L2-20 proposes. Elaboration
+stops below two credits, as L2-24 proposes, and assertions check the limit,
+that a spend never exceeds the budget and that ready needs two credits, from
+which the update rule gives the bound of L2-23. Ready uses only the registered
+budget, so it still depends on neither valid nor the payload. The L2
+testbench's reference model checks prefetch ready against the sweep, the
+engine reset, the enable and the flush but not against the budget, so only
+those assertions and the rate figures see the budget.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 38 8 30 18
