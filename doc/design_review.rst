@@ -789,13 +789,13 @@ The sizes fit as well. A burst of ``EventCredits - 1`` L2-fill prefetches (15
 at full size, 7 reduced) promises 30 or 14 events ahead of the port's rate,
 against 64 or 28 event FIFO entries, and its fill dones come no faster on
 average than the read data channel's one line a cycle. The fixes of L2-20 to
-L2-26 are proposed changes of the specification's text.
+L2-26 are changes of the specification's text, and all are made.
 
 We then read the budget's RTL in the L2 top level against the specification
-and the fixes proposed here, and found no disagreement. The budget register is
+and these fixes, and found no disagreement. The budget register is
 full after a reset of the L2, is limited after the spend, and gains its credit
-through engine resets, drains and flushes, as L2-20 proposes. Elaboration
-stops below two credits, as L2-24 proposes, and assertions check the limit,
+through engine resets, drains and flushes, as L2-20 states. Elaboration
+stops below two credits, as L2-24 asks, and assertions check the limit,
 that a spend never exceeds the budget and that ready needs two credits, from
 which the update rule gives the bound of L2-23. Ready uses only the registered
 budget, so it still depends on neither valid nor the payload. The L2
@@ -891,7 +891,7 @@ those assertions and the rate figures see the budget.
        first cycle after an engine reset whose drain has ended, against
        Resets, and after a flush, against the flush's last step.
      - medium
-     - Proposed: the budget gains its credit in every cycle, also during an
+     - the budget gains its credit in every cycle, also during an
        engine reset, a drain, a flush and while prefetch enable is clear, and
        none of these refills or empties it. It then holds two credits in the
        first cycle after any other condition has held the port low.
@@ -910,7 +910,7 @@ those assertions and the rate figures see the budget.
        filled prefetch every two cycles the budget refills exactly at the
        port's rate, so any backlog drains only once fewer prefetches come.
      - medium
-     - Proposed: the specification says that the budget bounds the events
+     - the specification says that the budget bounds the events
        on average, and states the marked-hit case as a limit beside the
        targets, which stay as the requirements give them. A feedback port of
        two events a cycle, or a first use that is not reported while the
@@ -926,28 +926,28 @@ those assertions and the rate figures see the budget.
        text did not say that a drop, a fill with an error or an engine
        reset causes fewer events than the budget charges.
      - low
-     - Proposed: the order and the name corrected, and the overcharge
+     - the order and the name corrected, and the overcharge
        stated, since the budget charges by the ``fill`` field alone.
-     - Specification text, proposed
+     - Specification text
    * - L2-23
      - The bound "never promise the feedback port more than one event a
        cycle beyond the budget's ``EventCredits``" cannot be checked as
        written, and the burst of ``EventCredits - 1`` L2-fill prefetches
        holds only while nothing else holds the port low.
      - low
-     - Proposed: in any ``n`` consecutive cycles the port takes prefetches
+     - in any ``n`` consecutive cycles the port takes prefetches
        that cause at most ``n + EventCredits - 1`` events, and the budget
        never falls below one credit. The burst is stated for a port that
        nothing else holds low.
-     - Specification text, proposed, and an assertion for the RTL
+     - Specification text, and assertions in the RTL
    * - L2-24
      - ``EventCredits`` below two leaves the port never ready. Only the
        package's comment gave the range, and the configuration table gave
        none.
      - low
-     - Proposed: the configuration table gives 2 or more, and the RTL
+     - the configuration table gives 2 or more, and the RTL
        checks it at elaboration.
-     - Specification text, proposed
+     - Specification text
    * - L2-25
      - The budget left sentences that were untrue or said twice. The
        overview said that
@@ -958,17 +958,17 @@ those assertions and the rate figures see the budget.
        and the testbench document still reads it as "about one every two
        cycles".
      - low
-     - Proposed: up to one prefetch a cycle, the margin together with the
+     - up to one prefetch a cycle, the margin together with the
        budget, the list's punctuation, and the limit given once, as the
        target, with the budget paragraph pointing to it. The testbench
        document needs the same change of wording.
-     - Specification text, proposed
+     - Specification text
    * - L2-26
      - The meeting cases had no rows for the budget, and neither model's
        list of what it leaves out named the budget.
      - low
-     - Proposed: rows for a burst from a full budget, a budget below two
+     - rows for a burst from a full budget, a budget below two
        credits, an engine reset, a drain or a flush with the budget low, and
        read hits of marked lines on both ports. Both models list the budget,
        and the message model the event margin too, as left out.
-     - Specification text, proposed
+     - Specification text

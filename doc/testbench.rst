@@ -1305,9 +1305,9 @@ The hit latency meets its target with no cycle to spare, one cycle more than
 the seven that the specification's pipeline description gives.
 
 Every row comes from ``make l2-tests`` on this version of the RTL. We take
-the specification's "about one every two cycles" as at least 0.48 filled
-prefetches a cycle at one offered every cycle, and at one every 2 cycles every
-prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
+the specification's "up to one filled L2 prefetch every two cycles" as at
+least 0.48 filled prefetches a cycle at one offered every cycle, and at one
+every 2 cycles every prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
 counted when the prefetch's line is read from memory with the prefetch kind.
 The reduced list leaves the test out, because its six prefetch MSHRs cannot
 fill more than 0.1 a cycle against a 60-cycle memory. The streams test checks

@@ -93,7 +93,7 @@ task automatic test_l2_prefetch_fill_rate();
   if (half.filled < cycles / 2 - 4)
     test_fail($sformatf("%0d prefetches filled in %0d cycles at one every 2 cycles", half.filled,
                         cycles));
-  // We read "about one every two cycles" as within 4%, which also covers the edges
+  // We read "up to one every two cycles" as within 4% of it, which also covers the edges
   if (real'(full.filled) / real'(cycles) < 0.48)
     test_fail($sformatf("%.3f filled prefetches a cycle at one offered every cycle",
                         real'(full.filled) / real'(cycles)));
