@@ -1228,6 +1228,13 @@ Tests
        they were taken, behind fills that hold the slot because both ports
        hold their responses. Every prefetch gets one fill done, and a head
        below the new limit waits until the last read of its bank is taken
+   * - ``l2_prefetch_overload``
+     - L2-fill prefetches of absent lines offered at 0.3, 0.4, 0.5, 0.6 and
+       1.0 a cycle for 6,000 cycles each against a 60-cycle memory, and a
+       read of each line on port (line mod 2) 300 cycles after its prefetch
+       was taken. No prefetch is dropped, each gets one fill done, every read
+       hits without waiting for event space, prefetch ready keeps the event
+       budget, and at 1.0 offered at least 0.48 prefetches fill a cycle
    * - ``l2_random``, ``l2_random_conflict``, ``l2_random_errors``,
        ``l2_random_stall``
      - Random traffic on every port for 15,000 to 20,000 cycles, over all
@@ -1241,11 +1248,38 @@ the L2's side of them only. ``l2_walk_one_data_slot`` asks for the reduced
 build, and on the full build it uses ``WbDataSlots + 1`` dirty lines of one
 set, while the reduced list runs it as specified.
 
+``l2_prefetch_overload`` holds each read to the 8-cycle hit latency of the
+L2 interface specification (Latency and throughput), counted from the first
+cycle in which the read is offered, and adds only the delays that the
+arbitration of the bank and the ports allows (Bank pipeline, Requests and
+responses):
+
+* two cycles for every fill of the read's bank whose read data was taken from
+  4 cycles before the read was offered to 8 cycles after its transfer,
+  because the fill buffer goes ahead of the request ports and an install
+  leaves the third slot after its own empty;
+* one cycle when the other port's request for the same bank was taken in the
+  same cycle, for the round robin between the ports;
+* one cycle for every older read whose response took the read's response
+  port while the read waited;
+* the wait behind the previous read of its own input queue, up to what that
+  read was allowed.
+
+A read whose wait at its request port and latency together exceed this counts
+as waiting for event space. The test follows the event budget at the ports from
+a full budget at the start of each rate and fails when prefetch ready is high
+with fewer than two credits.
+
 ``make l2-tests-small`` builds the same testbench with ``APF_SMALL`` for the
 design, the testbench and the model into ``build/l2_sim_small`` and runs
 ``dv/l2/tests/list_small.txt`` against ``known_failing_small.txt``. The list
 leaves out the figure tests, whose targets are those of the full build, and
-``l2_event_rate`` and ``l2_dirty_sweep``. It runs outside ``make test``.
+``l2_event_rate`` and ``l2_dirty_sweep``. It also leaves out
+``l2_prefetch_overload`` and runs no scaled version of it. The reduced
+build's six prefetch MSHRs fill less than 0.1 prefetches a cycle against a
+60-cycle memory, so every rate of the test would drop prefetches at the
+prefetch MSHR limit as specified, and a rate below 0.1 a cycle reaches neither
+the event budget nor the event margin. It runs outside ``make test``.
 
 Figures
 ~~~~~~~
