@@ -1089,12 +1089,20 @@ the cycle. A test fails at the first of:
   its transfer (the kind of a waiting memory read may change from prefetch to
   demand, see below);
 * training lane 1 valid without lane 0;
+* ``prefetch_ready_o`` high in a cycle in which the event budget holds fewer
+  than two credits;
 * an upstream request with an ID still outstanding on its port or a line that
   breaks the write-back rule (the driver's own assertions);
 * the cycle watchdog (2,000,000 cycles, ``+watchdog=``), or no transfer on any
   port for 20,000 cycles while requests, memory transfers or prefetches are
   outstanding (``+stall=``);
 * a check of the test body.
+
+The top keeps its own copy of the prefetch port's event budget, worked out
+from the prefetch transfers alone as the specification states it. It is full
+after every reset of the L2, gains a credit every cycle, loses two for an
+L2-fill prefetch taken and one for an LLC-only prefetch, and is then limited
+to ``EventCredits``. Engine resets, flushes and prefetch enable leave it.
 
 At the end of every test the environment stops the random traffic, releases
 every hold, waits until every port has been quiet for 64 cycles, checks that
@@ -1181,6 +1189,14 @@ Tests
      - 4,000 prefetches at the port's full rate over every bank with reads
        that use them and hits beside them. No event is lost, and the rates
        are printed
+   * - ``l2_event_budget``
+     - L2-fill prefetches of absent lines offered every cycle from a full
+       budget, then LLC-only ones, then L2-fill ones, against a one-cycle
+       memory. ``EventCredits - 1`` are taken in a row and then one every two
+       cycles, every LLC-only one is taken at two credits, and in every cycle
+       ready stays the same with valid low or high and either kind offered.
+       After a one-cycle engine reset at one credit, ready follows the
+       credits that the budget kept.
    * - ``l2_dirty_sweep`` (L2-9)
      - A read and write-back of 1.25 times the capacity against a 200-cycle
        memory, misses in flight sampled while dirty victims are written
@@ -1245,7 +1261,8 @@ set, while the reduced list runs it as specified.
 design, the testbench and the model into ``build/l2_sim_small`` and runs
 ``dv/l2/tests/list_small.txt`` against ``known_failing_small.txt``. The list
 leaves out the figure tests, whose targets are those of the full build, and
-``l2_event_rate`` and ``l2_dirty_sweep``. It runs outside ``make test``.
+``l2_event_rate`` and ``l2_dirty_sweep``. ``l2_event_budget`` runs in both
+lists, with 16 and 8 credits. The reduced list runs outside ``make test``.
 
 Figures
 ~~~~~~~

@@ -142,6 +142,7 @@ module apf_l2_tb_top;
   longint            prefetch_taken_cycle = -1;
   longint            prefetch_taken_at[line_t];  // last transfer of each prefetched line
   bit                prefetch_ready_seen;  // prefetch ready high since the last check
+  int                event_budget = Cfg.EventCredits;  // credits of the current cycle
 
   // FAILURE
   function automatic void test_fail(string reason);
@@ -188,6 +189,18 @@ module apf_l2_tb_top;
     if (psel && penable && pready)
       $display("%0d apb %s 0x%03h data 0x%08h err %b", cycle, pwrite ? "write" : "read", paddr,
                pwrite ? pwdata : prdata, pslverr);
+  endfunction
+
+  // EVENT BUDGET
+  // Credits of the prefetch port, tracked from its transfers only. Engine resets, flushes and
+  // prefetch enable leave them, and a credit is gained in every cycle.
+  function automatic void budget_cycle();
+    int spent = 0;
+    if (prefetch_ready && event_budget < 2)
+      test_fail($sformatf("prefetch ready high with %0d event credits", event_budget));
+    if (prefetch_valid && prefetch_ready) spent = prefetch.fill == FillL2 ? 2 : 1;
+    event_budget = event_budget + 1 - spent;
+    if (event_budget > int'(Cfg.EventCredits)) event_budget = int'(Cfg.EventCredits);
   endfunction
 
   // SCOREBOARD
@@ -326,6 +339,7 @@ module apf_l2_tb_top;
         end
         void'(apf_l2_model_end_cycle());
         model_started = 1;
+        event_budget = int'(Cfg.EventCredits);
         sweep_start = cycle + 1;
         last_transfer = cycle;
         for (int port = 0; port < NumPorts; port++) begin
@@ -347,6 +361,7 @@ module apf_l2_tb_top;
             (feedback.valid && $isunknown(feedback)))
           test_fail("X on the payload of a valid output");
         scoreboard_cycle();
+        budget_cycle();
         if (any_transfer()) last_transfer = cycle;
         else if (work_out() && cycle - last_transfer > stall_cycles)
           test_fail($sformatf(

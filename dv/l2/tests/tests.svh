@@ -14,6 +14,7 @@
 `include "l2_figures.svh"
 `include "l2_fill_targets_stalled.svh"
 `include "l2_event_rate.svh"
+`include "l2_event_budget.svh"
 `include "l2_dirty_sweep.svh"
 `include "l2_install_slot.svh"
 `include "l2_strides_banks.svh"
@@ -39,6 +40,7 @@ task automatic run_test(input string name);
     "l2_retry_throughput": test_l2_retry_throughput();
     "l2_fill_targets_stalled": test_l2_fill_targets_stalled();
     "l2_event_rate": test_l2_event_rate();
+    "l2_event_budget": test_l2_event_budget();
     "l2_dirty_sweep": test_l2_dirty_sweep();
     "l2_install_slot": test_l2_install_slot();
     "l2_strides_banks": test_l2_strides_banks();
