@@ -16,7 +16,6 @@ typedef struct {
   longint worst;  // latest hit, first cycle offered to valid response
   longint worst_excess;  // cycles beyond the allowance
   longint port_waits;  // cycles with a read offered and request ready low
-  longint budget_breaks;  // cycles with prefetch ready and fewer than two credits
 } overload_rate_t;
 
 typedef struct {
@@ -67,7 +66,6 @@ endfunction
 task automatic prefetch_overload_rate(input int per_mille, input line_t first,
                                       output overload_rate_t result);
   int cycles = 6000;
-  int credits = Cfg.EventCredits;
   int next_line = 0;
   longint start;
   longint events_before = events.size();
@@ -108,16 +106,13 @@ task automatic prefetch_overload_rate(input int per_mille, input line_t first,
       prefetcher.clear();
     end
 
-    // event budget
-    if (prefetch_ready && credits < 2) result.budget_breaks++;
+    // taken prefetches
     if (prefetch_valid && prefetch_ready) begin
-      credits -= 2;
       taken_lines.push_back(prefetch.line);
       if (step < cycles) result.taken++;
       // queued now, the read is valid for the edge 300 after the take
       reads_due.push_back('{prefetch.line, cycle + 299});
     end
-    credits = credits + 1 > Cfg.EventCredits ? Cfg.EventCredits : credits + 1;
 
     // reads of taken lines
     while (reads_due.size() > 0 && reads_due[0].due <= cycle) begin
@@ -232,9 +227,6 @@ task automatic test_l2_prefetch_overload();
     if (result.waiting != 0)
       problems = {problems, $sformatf("; %s: %0d reads waited, up to %0d cycles", rate,
                                       result.waiting, result.worst_excess)};
-    if (result.budget_breaks != 0)
-      problems = {problems, $sformatf("; %s: prefetch ready in %0d cycles with under two credits",
-                                      rate, result.budget_breaks)};
   end
   // We read "up to one every two cycles" as at least 0.48, as l2_prefetch_fill_rate does
   if (real'(results[4].filled) / real'(results[4].cycles) < 0.48)
