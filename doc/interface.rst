@@ -1118,9 +1118,13 @@ reset and by the clear-counters command. An event reaches its counter within 4
 cycles of its event cycle, so a read returns every event whose event cycle is
 at least 5 cycles earlier. The event cycle is the port cycle that carries the
 event, except for intake drops during a table sweep and pattern write drops,
-whose event cycle is the cycle in which the access leaves its intake FIFO. The
+whose event cycle is the cycle in which the access leaves its intake FIFO.
+Burst drops are carried by no port and take longer. The event cycle of a
+burst drop is that of its trigger access, the port cycle for the stride
+engine and the cycle in which the access leaves its intake FIFO for the other
+engines, and a burst drop reaches its counter within 7 cycles of it. The
 clear acts in the cycle after the CMD write, and an event whose event cycle is
-within 4 cycles of it may or may not be counted.
+within 4 cycles of it (7 for a burst drop) may or may not be counted.
 Engine ``e`` has counters at ``0x200 + 0x40 * e``.
 
 .. list-table::
@@ -1277,7 +1281,7 @@ Where requests meet
      - Flush frees the entry, and the fill done is spurious
    * - Timeout in the port cycle of a fill done or in the cycle after it
      - Order is free: the timeout may or may not be counted
-   * - Counter clear and an event within 4 cycles
+   * - Counter clear and an event within 4 cycles (7 for a burst drop)
      - Order is free: the event may or may not be counted
    * - Timeout status clear and a timeout in one cycle
      - The status bit stays set
