@@ -1396,11 +1396,47 @@ lanes and the response handshakes.
    * - ``sys_event_limit``
      - The same at one read every 2 cycles, the specification's limit of one
        filled prefetch every two cycles
+   * - ``sys_issue_peak``
+     - Eight unit-stride streams of 1,024 lines, each with its own PC and
+       2 MiB region, interleaved and read two a cycle, with the stride
+       engine static at distance 64 and degree 8. The event budget is
+       replayed from the prefetch port, and no prefetch may be taken while
+       it holds fewer than two credits. Every prefetch taken must get
+       exactly one fill done of its line, and the engine must count no
+       in-flight timeout. Port waits and read-hit latency are reported
+       without a target.
 
 The ports do not show why a read waits, so a wait beyond the run without the
 engine is charged to the engine's traffic, event space included. The latency
 of reads of prefetched lines is printed as well, but it is not checked,
 because conflicts with fills and retries in the bank also delay it.
+
+``sys_issue_peak`` keeps the engine offering a prefetch in most cycles, so
+the budget of the L2's prefetch port binds. Its checks rest on these parts
+of the L2 interface specification:
+
+* The budget check follows "Event budget" under "Prefetch queue". The
+  testbench starts the budget full at each reset of the L2, adds one credit
+  a cycle, takes two for an L2-fill prefetch taken and one for an LLC-only
+  one, and limits it to ``EventCredits``. A prefetch taken in a cycle that
+  begins with fewer than two credits fails the test. From a full budget
+  this allows at most ``EventCredits - 1`` prefetches in a row.
+* The fill-done check follows "The engine" under "Contracts", where the L2
+  reports exactly one fill done for every prefetch it takes. It is matched
+  by line, because the engine never has two prefetches of one line in
+  flight.
+* The timeout check follows the age limit under "Prefetch queue". A taken
+  prefetch leaves its queue within ``PFAGE`` (16 ticks at reset), and its
+  fill done follows a memory latency later, far inside the engine's
+  in-flight timeout of 256 ticks. The budget lets the port take a prefetch
+  at least every two cycles once the queues and the event FIFOs have room.
+
+No demand check is made. The specification's 8 cycles hold for "a read hit
+that meets no other op", and "no demand op waiting for event space" cannot be
+told at the ports from a wait behind a fill or a free MSHR. The test
+therefore prints the reads' port waits against the run without the engine,
+and the hits within 8 cycles, for comparison between versions. A hit is a
+read first observed as a hit or one whose line reported a first use.
 
 Two reads taken in one cycle reach the engine in bank order, because the
 observation queue takes the banks' observations bank 0 first. A stride pair
@@ -1456,6 +1492,16 @@ The figures of the last run, all from ``make sys-tests``:
        25,095 read-cycles against none without the engine, 24,693 retries,
        no event lost (missed)
      - ``sys_event_limit``
+   * - Eight interleaved unit-stride streams, two reads a cycle
+     - no prefetch taken below two credits (at most 15 in a row), one fill
+       done each, no in-flight timeout
+     - 61 taken in a row and 6,320 of 6,795 taken below two credits
+       (missed), one fill done each, no timeout. Prefetch offered in 12,966
+       of 13,885 cycles and taken in 0.489 a cycle. Coverage 55.8%,
+       accuracy 60.4%, timeliness 99.7%. Reads waiting 12,083 read-cycles
+       (12,868 without the engine), 203 of 4,092 hits within 8 cycles,
+       worst 57 (no target).
+     - ``sys_issue_peak``
 
 On the constant strides the misses are in timeliness alone. About 4,140
 reads of each of ``struct_stride_80``, ``_96`` and ``_160`` late-merge, about

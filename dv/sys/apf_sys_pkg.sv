@@ -18,6 +18,7 @@ package apf_sys_pkg;
   localparam int unsigned EngCtrlEnable = 'h1;
   localparam int unsigned EngStatusInflightMask = 'h3F;
   localparam int unsigned EngStatusSweep = 'h100;
+  localparam int unsigned EngStatusTimeout = 'h200;
   localparam int unsigned EngCntSpurious = 'h30C;
   localparam int unsigned EngCntTimeout = 'h310;
 
@@ -39,6 +40,7 @@ package apf_sys_pkg;
   localparam real AccuracyTarget = 0.80;
   localparam real TimelyTarget = 0.80;
   localparam real ListWalkTarget = 0.50;
+  localparam int HitLatencyLimit = 8;  // a read hit that meets no other op
 
   // READ FEEDER
   // Reads leave in order, each to the first port that has nothing waiting, so one port's

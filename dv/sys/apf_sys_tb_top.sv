@@ -159,6 +159,18 @@ module apf_sys_tb_top;
   int              events_outstanding_max;
   longint          reads_of_bank       [int];
   bit              first_use_line      [line_t];
+  access_e         observed_kind       [line_t];  // first observation of each line
+  int unsigned     fill_done_owed      [line_t];  // prefetches taken and no fill done seen
+  longint          fill_done_unmatched;  // fill dones of a line that owed none
+  longint          issue_offered;  // cycles with a prefetch valid
+  longint          take_run;  // prefetches taken in consecutive cycles, up to this one
+  longint          take_run_longest;
+
+  // EVENT BUDGET
+  // Replayed from the prefetch port, full after every reset of the L2
+  int              budget_credits = Cfg.EventCredits;
+  longint          budget_overdrawn;  // prefetches taken with fewer than two credits
+  longint          budget_first_overdrawn;  // cycle of the first, or -1
 
   function automatic void monitor_clear();
     foreach (events_of[kind]) begin
@@ -171,6 +183,14 @@ module apf_sys_tb_top;
     prefetches_of_bank.delete();
     reads_of_bank.delete();
     first_use_line.delete();
+    observed_kind.delete();
+    fill_done_owed.delete();
+    fill_done_unmatched = 0;
+    issue_offered = 0;
+    take_run = 0;
+    take_run_longest = 0;
+    budget_overdrawn = 0;
+    budget_first_overdrawn = -1;
     prefetches_taken = 0;
     prefetch_fill_l2 = 0;
     fill_done_victims = 0;
@@ -218,13 +238,18 @@ module apf_sys_tb_top;
       if (feedback.kind == FbFillDone) begin
         events_outstanding--;
         if (feedback.victim_valid) fill_done_victims++;
+        if (!fill_done_owed.exists(feedback.line)) fill_done_unmatched++;
+        else if (--fill_done_owed[feedback.line] == 0) fill_done_owed.delete(feedback.line);
       end
     end
     for (int lane = 0; lane < NumLanes; lane++)
       if (train[lane].valid) begin
+        line_t line = train[lane].addr[PaW-1:LineOffW];
         observations_of[train[lane].kind]++;
         observations_since[train[lane].kind]++;
+        if (!observed_kind.exists(line)) observed_kind[line] = train[lane].kind;
       end
+    if (issue_valid) issue_offered++;
     if (issue_valid && issue_ready) begin
       prefetches_taken++;
       if (issue.fill == FillL2) prefetch_fill_l2++;
@@ -232,7 +257,19 @@ module apf_sys_tb_top;
       events_outstanding++;
       if (events_outstanding > events_outstanding_max)
         events_outstanding_max = int'(events_outstanding);
+      fill_done_owed[issue.line]++;
+      take_run++;
+      if (take_run > take_run_longest) take_run_longest = take_run;
+      if (budget_credits < 2) begin
+        budget_overdrawn++;
+        if (budget_first_overdrawn < 0) budget_first_overdrawn = cycle;
+      end
+    end else begin
+      take_run = 0;
     end
+    budget_credits += 1;
+    if (issue_valid && issue_ready) budget_credits -= issue.fill == FillL2 ? 2 : 1;
+    if (budget_credits > int'(Cfg.EventCredits)) budget_credits = Cfg.EventCredits;
     if (issue_valid && !issue_ready) issue_blocked++;
     for (int port = 0; port < NumPorts; port++)
       if (req_valid[port] && !req_ready[port]) demand_blocked++;
@@ -269,6 +306,7 @@ module apf_sys_tb_top;
       if (!rst_ni) begin
         for (int port = 0; port < NumPorts; port++) upstream[port].reset();
         memory.reset();
+        budget_credits = Cfg.EventCredits;
         last_transfer = cycle;
       end else begin
         if ($isunknown({req_ready, rsp_valid, issue_valid, issue_ready, mem_read_req_valid,

@@ -191,6 +191,94 @@ task automatic test_sys_event_limit();
   if (missed != "") test_fail(missed);
 endtask
 
+// PEAK ISSUE RATE
+// Eight unit-stride streams, each with its own PC and 2 MiB region, interleaved and read two a
+// cycle, with the stride engine static at distance 64 and degree 8. Each stream start asks for
+// 64 lines, and the stride, stream and spatial engines all train on the streams, so the engine
+// offers a prefetch in most cycles and the prefetch port's event budget binds.
+localparam int PeakStreams = 8;
+localparam int PeakLines = 1024;  // of each stream
+localparam logic [PcW-1:0] PeakPc = 64'h8000_2000;
+
+task automatic issue_peak_run(input bit enabled, output sys_run_t run);
+  longint start;
+  fresh_run(enabled);
+  for (int port = 0; port < NumPorts; port++) upstream[port].keep_completions = 1;
+  feeder.period = 1;
+  feeder.group = NumPorts;
+  for (int index = 0; index < PeakLines; index++)
+    for (int stream = 0; stream < PeakStreams; stream++)
+      feeder.items.push_back(stream_item(
+          line_t'(64'h4000_0000 >> LineOffW) + line_t'(stream) * line_t'(64'h8_0000) +
+          line_t'(index), PeakPc + 4 * stream));
+  start = cycle;
+  wait_idle();
+  run = '{default: 0};
+  run.cycles = cycle - start;
+  run.loads = PeakStreams * PeakLines;
+  read_counters(run);
+  check_rest(run);
+  $display(
+      "run issue peak %s: %0d cycles, %0d reads, %0d read hits, %0d read misses, %0d merges, %0d prefetches, %0d dropped, %0d prefetch fills, %0d hints, %0d retries, %0d first uses, %0d late merges, %0d evicted unused",
+      enabled ? "enabled" : "disabled", run.cycles, run.reads, run.read_hits, run.read_misses,
+      run.merges, run.prefetches, run.dropped, run.prefetch_fills, run.hints, run.retries,
+      run.first_uses, run.late_merges, run.evicted_unused);
+endtask
+
+task automatic test_sys_issue_peak();
+  sys_run_t run, baseline;
+  longint baseline_waits;
+  longint hits = 0, hits_within = 0, hit_sum = 0, hit_worst = 0;
+  longint reads = 0, read_sum = 0, read_worst = 0;
+  logic [31:0] timeouts, status;
+  string missed = "";
+
+  stride_static = eng_row(64, 8);
+  issue_peak_run(0, baseline);
+  baseline_waits = demand_blocked;
+  issue_peak_run(1, run);
+
+  // Hits are reads first observed as hits, and prefetch hits that reported a first use.
+  for (int port = 0; port < NumPorts; port++)
+    foreach (upstream[port].completions[i]) begin
+      completion_t done = upstream[port].completions[i];
+      if (done.op != ReqRead) continue;
+      reads++;
+      read_sum += done.latency;
+      if (done.latency > read_worst) read_worst = done.latency;
+      if (first_use_line.exists(done.line) ||
+          (observed_kind.exists(done.line) && observed_kind[done.line] == AccHit)) begin
+        hits++;
+        hit_sum += done.latency;
+        if (done.latency <= HitLatencyLimit) hits_within++;
+        if (done.latency > hit_worst) hit_worst = done.latency;
+      end
+    end
+  reg_read(0, EngCntTimeout, timeouts);
+  reg_read(0, EngRegStatus, status);
+
+  figure($sformatf(
+         "sys_issue_peak %0d streams of %0d lines, two reads a cycle: %0d cycles (%0d without the engine), prefetch offered in %0d cycles and taken in %0d (%0.3f a cycle, %0d L2 fills), port not ready in %0d, longest run taken %0d, %0d taken with the event budget below two, %0d fill dones for %0d prefetches (%0d of no open prefetch, %0d lines still owed), engine timeouts %0d",
+         PeakStreams, PeakLines, run.cycles, baseline.cycles, issue_offered, run.prefetches,
+         ratio(run.prefetches, run.cycles), prefetch_fill_l2, issue_blocked, take_run_longest,
+         budget_overdrawn, run.fill_dones, run.prefetches, fill_done_unmatched,
+         fill_done_owed.size(), timeouts));
+  figure($sformatf(
+         "sys_issue_peak %s; reads waiting at a port %0d read-cycles (%0d without the engine), read latency mean %0.1f and worst %0d cycles, %0d hits of which %0d within %0d cycles, hit latency mean %0.1f and worst %0d cycles",
+         summary(run, baseline), demand_blocked, baseline_waits, ratio(read_sum, reads),
+         read_worst, hits, hits_within, HitLatencyLimit, ratio(hit_sum, hits), hit_worst));
+
+  if (budget_overdrawn > 0)
+    missed = $sformatf("%0d prefetches taken with the event budget below two credits, first in cycle %0d",
+                       budget_overdrawn, budget_first_overdrawn);
+  else if (fill_done_unmatched > 0 || fill_done_owed.size() > 0)
+    missed = $sformatf("%0d fill dones of a line with no prefetch open, %0d lines without one",
+                       fill_done_unmatched, fill_done_owed.size());
+  else if (timeouts != 0 || (status & EngStatusTimeout) != 0)
+    missed = $sformatf("engine counts %0d in-flight timeouts (STATUS 0x%08h)", timeouts, status);
+  if (missed != "") test_fail(missed);
+endtask
+
 // DISPATCH
 task automatic run_test(input string name);
   case (name)
@@ -201,6 +289,7 @@ task automatic run_test(input string name);
     "sys_strides_banks": test_sys_strides_banks();
     "sys_event_rate": test_sys_event_rate();
     "sys_event_limit": test_sys_event_limit();
+    "sys_issue_peak": test_sys_issue_peak();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
