@@ -1459,15 +1459,15 @@ The figures of the last run, all from ``make sys-tests``:
      - ``sys_unit_stride``
    * - ``struct_stride_96``
      - 90%, 80%, 80%
-     - 99.9%, 99.8%, 74.7% (missed)
+     - 99.9%, 99.8%, 74.8% (missed)
      - ``sys_const_stride``
    * - ``struct_stride_160``
      - 90%, 80%, 80%
-     - 99.8%, 99.5%, 57.7% (missed)
+     - 99.8%, 99.6%, 57.9% (missed)
      - ``sys_const_stride``
    * - ``struct_stride_24``, ``_48``, ``_80``
      - 90%, 80%, 80%
-     - 100.0%, 99.8%, 99.9%; 100.0%, 99.9%, 99.9%; 99.9%, 99.8%, 78.9%
+     - 100.0%, 99.8%, 99.9%; 100.0%, 99.9%, 99.9%; 99.9%, 99.8%, 79.0%
        (timeliness of ``_80`` missed)
      - ``sys_struct_strides``
    * - ``list_walk_2048``, second pass
@@ -1477,30 +1477,31 @@ The figures of the last run, all from ``make sys-tests``:
    * - Strides of 4, 8 and 16 lines
      - 90%, 80%, 80%
      - 99.6%, 98.4%, 98.8% at each stride, prefetches taken by bank 259,
-       259, 259, 260. Paired reads: timeliness 21.0%, 21.7%, 28.9% (no
+       259, 259, 260. Paired reads: timeliness 19.4%, 21.7%, 28.9% (no
        target)
      - ``sys_strides_banks``
    * - Unit stride, one read every 3 and 4 cycles
      - no wait beyond the run without the engine
      - 0.330 and 0.248 covered lines a cycle, 0.662 and 0.498 events a
        cycle, no read waiting at a port, no event lost, prefetch hits
-       answered in 8.1 and 8.0 cycles on average (worst 17 and 14)
+       answered in 8.0 cycles on average (worst 16 and 15), prefetch port
+       not ready in 67 and 54 cycles
      - ``sys_event_rate``
    * - Unit stride, one read every 2 cycles
      - no wait beyond the run without the engine
-     - 0.042 covered lines a cycle, 0.394 events a cycle, reads waiting
-       25,095 read-cycles against none without the engine, 24,693 retries,
-       no event lost (missed)
+     - 0.491 covered lines a cycle, 0.986 events a cycle, no read waiting
+       at a port (32 read-cycles without the engine), no event lost,
+       prefetch port not ready in 8,197 cycles
      - ``sys_event_limit``
    * - Eight interleaved unit-stride streams, two reads a cycle
      - no prefetch taken below two credits (at most 15 in a row), one fill
        done each, no in-flight timeout
-     - 61 taken in a row and 6,320 of 6,795 taken below two credits
-       (missed), one fill done each, no timeout. Prefetch offered in 12,966
-       of 13,885 cycles and taken in 0.489 a cycle. Coverage 55.8%,
-       accuracy 60.4%, timeliness 99.7%. Reads waiting 12,083 read-cycles
-       (12,868 without the engine), 203 of 4,092 hits within 8 cycles,
-       worst 57 (no target).
+     - 15 taken in a row and none below two credits, one fill done each,
+       no timeout. Prefetch offered in 13,803 of 14,010 cycles, port not
+       ready in 7,470, 0.452 taken a cycle. Coverage 55.8%, accuracy
+       64.7%, timeliness 99.8%. Reads waiting 12,259 read-cycles (12,868
+       without the engine), 222 of 4,090 hits within 8 cycles, worst 64
+       (no target).
      - ``sys_issue_peak``
 
 On the constant strides the misses are in timeliness alone. About 4,140
@@ -1512,9 +1513,16 @@ of its line, and a prefetch takes 77 cycles from that port to its fill done
 lead is 131 cycles and almost no read is late. The engine testbench's L2 model
 sees the same trace without the L2's pipeline and observation delay, which we
 take to be why the engine alone meets the target. At one read every 2 cycles the
-engine never gets ahead of the stream. Most of its prefetches are dropped
-(7,002 of 7,963), and the retries (24,693, none without the engine) suggest
-that they and the demand reads compete for the MSHRs. The failing tests are
+engine leads the stream, 17 of its 8,212 prefetches are dropped, and the
+budget holds the prefetch port in half the cycles without a read waiting.
+
+In ``sys_issue_peak`` the budget holds the port in 7,470 of the 13,803
+cycles in which the engine offers a prefetch. The streams read two lines a
+cycle against one filled prefetch every two cycles, so about half the reads
+still miss, and the coverage is the same as on the RTL without the budget.
+That RTL took 61 prefetches in a row and 6,320 of 6,795 with fewer than two
+credits, with about the same waits and hit latencies (12,083 read-cycles,
+203 of 4,092 hits within 8 cycles). The failing tests are
 listed in ``dv/sys/known_failing.txt``.
 
 ``make sys-build`` builds ``build/sys/obj/Vapf_sys_tb_top`` from
