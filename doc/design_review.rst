@@ -767,9 +767,10 @@ exist yet, so every test named below is planned and none has run.
 Faults found in the RTL
 -----------------------
 
-Tests written from the specifications found N-37, L2-14 and L2-15 in the
-RTL, N-37 after the engine's release. Each fix has a test that failed before
-it and passes after it. The fix of L2-14 adds landing slots to the L2's
+Tests written from the specifications found N-37, L2-14, L2-15 and L2-27 in
+the RTL, N-37 after the engine's release. Each fix has a test that failed
+before it and passes after it. The layout of the stride unit found N-38 in
+the fix of N-37, and the test of N-38's fix found N-39 in the specification. The fix of L2-14 adds landing slots to the L2's
 memory arbiter, which changed the architecture, so it got the same review
 from the requirements and the changed specification (L2-16 to L2-19). Those
 four were faults of the specification's text and are fixed there.
@@ -799,9 +800,8 @@ stops below two credits, as L2-24 asks, and assertions check the limit,
 that a spend never exceeds the budget and that ready needs two credits, from
 which the update rule gives the bound of L2-23. Ready uses only the registered
 budget, so it still depends on neither valid nor the payload. The L2
-testbench's reference model checks prefetch ready against the sweep, the
-engine reset, the enable and the flush but not against the budget, so only
-those assertions and the rate figures see the budget.
+testbench keeps its own copy of the budget from the port's transfers and
+fails any test in which ready is high with fewer than two credits.
 
 .. list-table::
    :header-rows: 1
@@ -827,6 +827,28 @@ those assertions and the rate figures see the budget.
        its region.
      - ``latency6_empty_burst``, ``stride_empty_bursts``, ``make formal``
        (the offset test against the full add)
+   * - N-38
+     - The fix of N-37 put the region test of a burst's first candidate in
+       front of the burst FIFO's accept and drop logic, and the drop count
+       left ``apf_stride`` as an output. The unit layout then missed setup at
+       the slow corner by 5.9 ps on that output, which carries the output
+       delay and the clock tree's insertion delay.
+     - high
+     - The drop count leaves the stride unit through a register, so its
+       counter moves one cycle later.
+     - ``make pnr UNIT=stride``
+   * - N-39
+     - The Counters section gave every event the port cycle that carries it
+       as its event cycle, but no port carries a burst drop. Read as the
+       trigger's port cycle, the 4-cycle reach held for the stride engine
+       only before N-38's fix, and never for an access that waits in an
+       intake FIFO or for the spatial and correlation engines, whose bursts
+       reach the FIFO 6 and 3 to 4 cycles after the access leaves it.
+     - medium
+     - A burst drop's event cycle is its trigger access's, the port cycle
+       for the stride engine and the leave cycle of the intake FIFO for the
+       others, and its reach is 7 cycles.
+     - ``counter_reach_burst_drop``
    * - L2-14
      - L2-fill prefetches of consecutive absent lines offered one a cycle
        with a 60-cycle memory fill 0.42 a cycle, and 58% of those taken are
@@ -972,3 +994,16 @@ those assertions and the rate figures see the budget.
        read hits of marked lines on both ports. Both models list the budget,
        and the message model the event margin too, as left out.
      - Specification text
+   * - L2-27
+     - L2-fill prefetches of consecutive absent lines offered one a cycle
+       with a 60-cycle memory, each line read 300 cycles after its prefetch
+       was taken, are taken 0.535 a cycle, fill 0.374 a cycle, and 968 of
+       3,213 are dropped at the prefetch MSHR limit, whose reads then miss.
+       Demand reads wait for event space. The event margin tested only the
+       event space of the moment, and a miss reports its fill done a memory
+       latency later.
+     - high
+     - The prefetch port keeps an event budget that gains one credit a
+       cycle, the feedback port's rate, and charges each prefetch taken the
+       events it can cause.
+     - ``l2_prefetch_overload``, ``l2_event_budget``, ``sys_issue_peak``

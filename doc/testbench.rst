@@ -1337,14 +1337,20 @@ l2-tests`` on the first complete L2 RTL, at full size.
    * - Prefetch memory reads a cycle with the prefetch port always valid, and
        read hit latency beside them
      - none
-     - 0.83 a cycle with 1.00 events a cycle, hits up to 14 cycles
+     - 0.501 a cycle with 0.501 events a cycle, hits up to 13 cycles
      - ``l2_event_rate``
    * - L2-fill prefetches of absent lines filled a cycle, no demand traffic,
        60-cycle memory, one offered every 2 cycles and every cycle
      - 0.5 at both rates, none dropped at one every 2 cycles
-     - 0.500 with none dropped; 0.639 with 36% of those taken dropped at the
-       prefetch MSHR limit. Read data is never held back at either rate.
+     - 0.500 and 0.501, none dropped at either rate. Read data is never
+       held back.
      - ``l2_prefetch_fill_rate``
+   * - L2-fill prefetches offered 0.3, 0.4, 0.5, 0.6 and 1.0 a cycle, each
+       line read 300 cycles after it was taken, 60-cycle memory
+     - up to 0.5 filled, none dropped, no read waiting for event space
+     - 0.300, 0.400, 0.500, 0.501 and 0.501 filled, none dropped, every
+       read a hit, none waiting
+     - ``l2_prefetch_overload``
    * - Two unit-stride read-miss streams, one a port, 60-cycle memory
      - 64 misses in flight
      - 0.835 lines a cycle, 58.3 misses in flight on average and 64 at most,
@@ -1357,7 +1363,8 @@ the seven that the specification's pipeline description gives.
 Every row comes from ``make l2-tests`` on this version of the RTL. We take
 the specification's "up to one filled L2 prefetch every two cycles" as at
 least 0.48 filled prefetches a cycle at one offered every cycle, and at one
-every 2 cycles every prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
+every 2 cycles every prefetch must fill, less two at each edge of the
+5,000-cycle window. A fill is
 counted when the prefetch's line is read from memory with the prefetch kind.
 The reduced list leaves the test out, because its six prefetch MSHRs cannot
 fill more than 0.1 a cycle against a 60-cycle memory. The streams test checks

@@ -276,7 +276,9 @@ block is in development: the test failures below are open.
   slots a bank, a two-slot install, and a flush that writes back every dirty
   line.
 - Prefetch queue with L2 fills and LLC-only hints, an age limit, event-space
-  backpressure and the engine-reset drain.
+  backpressure and the engine-reset drain, behind a port whose event budget
+  charges every prefetch taken for the events it can cause, so that L2-fill
+  prefetches are taken at most one every two cycles after a run of 15.
 - Eight read-data landing slots in the memory arbiter, shared by the banks,
   so the read-data channel is ready while a slot is free and one bank's full
   fill buffer does not stop another bank's read data until its own read data
@@ -297,15 +299,18 @@ message model explored 995,019 states in 119 s and the pipeline model
 | Read hits a cycle, two ports to two banks | 2 | 2.00, also with 4 retries waiting in each bank | l2_two_hits, l2_retry_throughput |
 | Misses in flight | 64 | 64 | l2_misses_in_flight |
 | Misses in flight, dirty sweep of 40,960 lines | 64 | 64 at most, 62.2 on average | l2_dirty_sweep |
-| L2-fill prefetches filled a cycle, no demand traffic, one offered every 2 cycles and every cycle | 0.5 | 0.500 with none dropped, 0.639 | l2_prefetch_fill_rate |
+| L2-fill prefetches filled a cycle, no demand traffic, one offered every 2 cycles and every cycle | 0.5 | 0.500 and 0.501, none dropped | l2_prefetch_fill_rate |
+| L2-fill prefetches offered 0.3 to 1.0 a cycle, each line read 300 cycles after it was taken | up to 0.5 filled, no demand op waiting for event space | 0.300, 0.400, 0.500, 0.501 and 0.501 filled, none dropped, every read a hit, none waiting | l2_prefetch_overload |
+| L2-fill prefetches taken from a full event budget, offered every cycle | none | 15 in a row, then one every 2.00 cycles, and LLC-only prefetches every cycle, as specified | l2_event_budget |
 | Two unit-stride read-miss streams, one a port | 64 misses in flight | 0.835 lines a cycle, 64 misses in flight at most | l2_stream_misses |
-| Prefetch memory reads a cycle, prefetch port always valid | none | 0.828, read hits beside them at most 14 cycles | l2_event_rate |
+| Prefetch memory reads a cycle, prefetch port always valid | none | 0.501, read hits beside them at most 13 cycles | l2_event_rate |
 | System, unit stride (array_sweep) | 90%, 80%, 80% | 100.0%, 99.8%, 100.0% | sys_unit_stride |
 | System, struct strides of 24, 48, 80, 96 and 160 bytes: timeliness | 80% | 99.9%, 99.9%, 79.0%, 74.8%, 57.9% (coverage and accuracy 99.5% or more) | sys_struct_strides, sys_const_stride |
 | System, list walk, second pass | 50% | 99.2% | sys_list_walk |
 | System, strides of 4, 8 and 16 lines | none | 99.6% coverage each, prefetches taken by bank 259, 259, 259, 260 | sys_strides_banks |
 | System, covered lines at one read every 3 cycles | none | 0.330 a cycle, 0.662 events a cycle, no read waiting | sys_event_rate |
-| System, covered lines at one read every 2 cycles | none | 0.491 a cycle, 0.988 events a cycle, reads waiting 5 read-cycles at the ports (32 without the engine) | sys_event_limit |
+| System, covered lines at one read every 2 cycles | none | 0.491 a cycle, 0.986 events a cycle, no read waiting (32 read-cycles without the engine) | sys_event_limit |
+| System, eight unit-stride streams read two a cycle, engine at its peak issue rate | none | 0.452 prefetches taken a cycle, at most 15 in a row, 6,333 fill dones for 6,333 prefetches, no engine timeout | sys_issue_peak |
 
 Known issues of the L2:
 
@@ -321,10 +326,18 @@ Known issues of the L2:
 - One bank's read data can take every landing slot while that bank's fill
   buffer is full, and read data for the other banks then waits in the memory
   (stated in the specification).
-- The landing slots have not been through synthesis, so their timing at
-  575 MHz and their area are not measured.
+- Read hits of lines that the engine prefetched report a first use each, so
+  two such hits a cycle, one a port in two banks, make two events a cycle
+  against the feedback port's one. Once the two banks' event FIFOs are full
+  those reads wait for event space and about one is taken a cycle, short of
+  the two read hits a cycle of the target (stated in the specification, not
+  tested).
+- The landing slots and the prefetch port's event budget have not been
+  through synthesis, so their timing at 575 MHz and their area are not
+  measured.
 - The reference model does not check the age-limit timing, the event
-  backpressure rate or the retries counter, bounds the read hit, miss, merge
+  backpressure rate or the retries counter (the testbench checks the event
+  budget at the prefetch port on its own), bounds the read hit, miss, merge
   and write-back miss counters only while traffic runs, and does not model the
   pipeline's timing.
 - The L2 has no mutant rows and no formal proofs yet, its coverage is not
