@@ -481,6 +481,18 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
        held at ``0xFFFFFFFF`` and cleared. The build must name the state with
        ``+define+APF_TB_DEMAND_COUNTER=<path>`` and the model must define
        ``APF_MODEL_COUNTER_PRELOAD``, otherwise the test fails
+   * - ``counter_reach_burst_drop``
+     - The stride engine alone with distance 64 and degree 8, its burst FIFO filled behind an
+       issue port held low (four triggers in two cycles, two in a reduced build), then one
+       more trigger 4 cycles after the first, whose burst is dropped, on lane 0 in two trials
+       and on lane 1 in one. The burst-drop counter is read with its access phase at every
+       other offset from 2 cycles before to 9 cycles after the port cycle of that trigger,
+       the two lane-0 trials taking the even and the odd offsets. A read
+       at or before that cycle must not count the drop, every read 5 or more cycles after it
+       must, and exactly one drop is counted. The stream engine is run the same way with its
+       triggers one a cycle and reads from 0 to 15 cycles after, checked only for the first
+       rule and the single drop, because no cycle is given for a stream burst reaching its
+       FIFO. The first offset that counts each engine's drop is printed
    * - ``regs_status_sweep``
      - ``STATUS`` bit 8 read across the sweep after reset, after a flush and after a flush
        inside that sweep (cycles 0 to 2,047 of each), with reads packed around each end.
@@ -657,7 +669,8 @@ fails on the first difference, in both builds. The target then runs
 flush, stalls, tokens and timeouts (``flush_clear``, ``stall_long``,
 ``fill_done_spurious``, ``dr1_timeout``), the cap and the level rows
 (``ranges``), feedback (``adaptive_two``), the stride burst FIFO
-(``latency6_empty_burst``, ``stride_empty_bursts``) and every engine (``latency6``, and
+(``latency6_empty_burst``, ``stride_empty_bursts``, ``counter_reach_burst_drop``, which
+fills it at its reduced depth of 2) and every engine (``latency6``, and
 ``rev_record_copy`` for stride, stream and spatial, ``corr_off`` and
 ``corr_degree`` for correlation at distances of 8 or less). We leave out the
 tests that fill a full-size table, and the exact-mode tests whose requests

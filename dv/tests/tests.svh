@@ -98,6 +98,7 @@
 `include "stride_common.svh"
 `include "latency6_empty_burst.svh"
 `include "stride_empty_bursts.svh"
+`include "counter_reach_burst_drop.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -198,6 +199,7 @@ task automatic run_test(input string name);
     "corr_column_walk": test_corr_column_walk();
     "latency6_empty_burst": test_latency6_empty_burst();
     "stride_empty_bursts": test_stride_empty_bursts();
+    "counter_reach_burst_drop": test_counter_reach_burst_drop();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
