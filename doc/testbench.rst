@@ -1102,12 +1102,20 @@ the cycle. A test fails at the first of:
   its transfer (the kind of a waiting memory read may change from prefetch to
   demand, see below);
 * training lane 1 valid without lane 0;
+* ``prefetch_ready_o`` high in a cycle in which the event budget holds fewer
+  than two credits;
 * an upstream request with an ID still outstanding on its port or a line that
   breaks the write-back rule (the driver's own assertions);
 * the cycle watchdog (2,000,000 cycles, ``+watchdog=``), or no transfer on any
   port for 20,000 cycles while requests, memory transfers or prefetches are
   outstanding (``+stall=``);
 * a check of the test body.
+
+The top keeps its own copy of the prefetch port's event budget, worked out
+from the prefetch transfers alone as the specification states it. It is full
+after every reset of the L2, gains a credit every cycle, loses two for an
+L2-fill prefetch taken and one for an LLC-only prefetch, and is then limited
+to ``EventCredits``. Engine resets, flushes and prefetch enable leave it.
 
 At the end of every test the environment stops the random traffic, releases
 every hold, waits until every port has been quiet for 64 cycles, checks that
@@ -1194,6 +1202,14 @@ Tests
      - 4,000 prefetches at the port's full rate over every bank with reads
        that use them and hits beside them. No event is lost, and the rates
        are printed
+   * - ``l2_event_budget``
+     - L2-fill prefetches of absent lines offered every cycle from a full
+       budget, then LLC-only ones, then L2-fill ones, against a one-cycle
+       memory. ``EventCredits - 1`` are taken in a row and then one every two
+       cycles, every LLC-only one is taken at two credits, and in every cycle
+       ready stays the same with valid low or high and either kind offered.
+       After a one-cycle engine reset at one credit, ready follows the
+       credits that the budget kept.
    * - ``l2_dirty_sweep`` (L2-9)
      - A read and write-back of 1.25 times the capacity against a 200-cycle
        memory, misses in flight sampled while dirty victims are written
@@ -1241,6 +1257,13 @@ Tests
        they were taken, behind fills that hold the slot because both ports
        hold their responses. Every prefetch gets one fill done, and a head
        below the new limit waits until the last read of its bank is taken
+   * - ``l2_prefetch_overload``
+     - L2-fill prefetches of absent lines offered at 0.3, 0.4, 0.5, 0.6 and
+       1.0 a cycle for 6,000 cycles each against a 60-cycle memory, and a
+       read of each line on port (line mod 2) 300 cycles after its prefetch
+       was taken. No prefetch is dropped, each gets one fill done, every read
+       hits without waiting for event space, and at 1.0 offered at least
+       0.48 prefetches fill a cycle
    * - ``l2_random``, ``l2_random_conflict``, ``l2_random_errors``,
        ``l2_random_stall``
      - Random traffic on every port for 15,000 to 20,000 cycles, over all
@@ -1254,11 +1277,38 @@ the L2's side of them only. ``l2_walk_one_data_slot`` asks for the reduced
 build, and on the full build it uses ``WbDataSlots + 1`` dirty lines of one
 set, while the reduced list runs it as specified.
 
+``l2_prefetch_overload`` holds each read to the 8-cycle hit latency of the
+L2 interface specification (Latency and throughput), counted from the first
+cycle in which the read is offered, and adds only the delays that the
+arbitration of the bank and the ports allows (Bank pipeline, Requests and
+responses):
+
+* two cycles for every fill of the read's bank whose read data was taken from
+  4 cycles before the read was offered to 8 cycles after its transfer,
+  because the fill buffer goes ahead of the request ports and an install
+  leaves the third slot after its own empty;
+* one cycle when the other port's request for the same bank was taken in the
+  same cycle, for the round robin between the ports;
+* one cycle for every older read whose response took the read's response
+  port while the read waited;
+* the wait behind the previous read of its own input queue, up to what that
+  read was allowed.
+
+A read whose wait at its request port and latency together exceed this counts
+as waiting for event space.
+
 ``make l2-tests-small`` builds the same testbench with ``APF_SMALL`` for the
 design, the testbench and the model into ``build/l2_sim_small`` and runs
 ``dv/l2/tests/list_small.txt`` against ``known_failing_small.txt``. The list
 leaves out the figure tests, whose targets are those of the full build, and
-``l2_event_rate`` and ``l2_dirty_sweep``. It runs outside ``make test``.
+``l2_event_rate`` and ``l2_dirty_sweep``. ``l2_event_budget`` runs in both
+lists, with 16 and 8 credits. The reduced list leaves out
+``l2_prefetch_overload`` and runs no scaled version of it. The reduced
+build's six prefetch MSHRs fill less than 0.1 prefetches a cycle against a
+60-cycle memory, so every rate of the test would drop prefetches at the
+prefetch MSHR limit as specified, and a rate below 0.1 a cycle reaches neither
+the event budget nor the event margin. The reduced list runs outside ``make
+test``.
 
 Figures
 ~~~~~~~
@@ -1318,9 +1368,9 @@ The hit latency meets its target with no cycle to spare, one cycle more than
 the seven that the specification's pipeline description gives.
 
 Every row comes from ``make l2-tests`` on this version of the RTL. We take
-the specification's "about one every two cycles" as at least 0.48 filled
-prefetches a cycle at one offered every cycle, and at one every 2 cycles every
-prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
+the specification's "up to one filled L2 prefetch every two cycles" as at
+least 0.48 filled prefetches a cycle at one offered every cycle, and at one
+every 2 cycles every prefetch must fill, less two at each edge of the 5,000-cycle window. A fill is
 counted when the prefetch's line is read from memory with the prefetch kind.
 The reduced list leaves the test out, because its six prefetch MSHRs cannot
 fill more than 0.1 a cycle against a 60-cycle memory. The streams test checks

@@ -14,6 +14,7 @@
 `include "l2_figures.svh"
 `include "l2_fill_targets_stalled.svh"
 `include "l2_event_rate.svh"
+`include "l2_event_budget.svh"
 `include "l2_dirty_sweep.svh"
 `include "l2_install_slot.svh"
 `include "l2_strides_banks.svh"
@@ -23,6 +24,7 @@
 `include "l2_flush_cases.svh"
 `include "l2_prefetch_fill_rate.svh"
 `include "l2_pfage_raise.svh"
+`include "l2_prefetch_overload.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -39,6 +41,7 @@ task automatic run_test(input string name);
     "l2_retry_throughput": test_l2_retry_throughput();
     "l2_fill_targets_stalled": test_l2_fill_targets_stalled();
     "l2_event_rate": test_l2_event_rate();
+    "l2_event_budget": test_l2_event_budget();
     "l2_dirty_sweep": test_l2_dirty_sweep();
     "l2_install_slot": test_l2_install_slot();
     "l2_strides_banks": test_l2_strides_banks();
@@ -52,6 +55,7 @@ task automatic run_test(input string name);
     "l2_prefetch_age": test_l2_prefetch_age();
     "l2_pfage_raise": test_l2_pfage_raise();
     "l2_prefetch_fill_rate": test_l2_prefetch_fill_rate();
+    "l2_prefetch_overload": test_l2_prefetch_overload();
     "l2_stream_misses": test_l2_stream_misses();
     "l2_flush_waiting_install": test_l2_flush_waiting_install();
     "l2_flush_waits_for_acks": test_l2_flush_waits_for_acks();
