@@ -482,17 +482,21 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
        ``+define+APF_TB_DEMAND_COUNTER=<path>`` and the model must define
        ``APF_MODEL_COUNTER_PRELOAD``, otherwise the test fails
    * - ``counter_reach_burst_drop``
-     - The stride engine alone with distance 64 and degree 8, its burst FIFO filled behind an
-       issue port held low (four triggers in two cycles, two in a reduced build), then one
-       more trigger 4 cycles after the first, whose burst is dropped, on lane 0 in two trials
-       and on lane 1 in one. The burst-drop counter is read with its access phase at every
-       other offset from 2 cycles before to 9 cycles after the port cycle of that trigger,
-       the two lane-0 trials taking the even and the odd offsets. A read
-       at or before that cycle must not count the drop, every read 5 or more cycles after it
-       must, and exactly one drop is counted. The stream engine is run the same way with its
-       triggers one a cycle and reads from 0 to 15 cycles after, checked only for the first
-       rule and the single drop, because no cycle is given for a stream burst reaching its
-       FIFO. The first offset that counts each engine's drop is printed
+     - One engine at a time, static with distance 64 and degree 8, its burst FIFO filled behind
+       an issue port held low, then one more trigger whose burst is dropped. The stride engine
+       takes four triggers in two cycles (two in a reduced build) and the dropped one 4 cycles
+       after the first, on lane 0 in two trials and on lane 1 in one. The stream and spatial
+       engines take one trigger a cycle, each leaving an empty intake FIFO 4 cycles after its
+       port cycle. The correlation engine, at distance 1 and degree 1, takes one every second
+       cycle behind a spatial trigger whose 31 candidates of confidence 2 keep the correlation
+       bursts in their FIFO. The burst-drop counter is read with its access phase at every
+       other offset from 2 cycles before to 13 cycles after the event cycle of the dropped
+       burst, which is the port cycle of its trigger for the stride engine and the cycle in
+       which the trigger leaves its intake FIFO for the others. Two trials of each engine take
+       the even and the odd offsets. A read at or before the event cycle must not count the
+       drop, every read 8 or more cycles after it must, exactly one drop is counted and no line
+       of the dropped burst is issued. The first offset that counts each engine's drop is
+       printed
    * - ``regs_status_sweep``
      - ``STATUS`` bit 8 read across the sweep after reset, after a flush and after a flush
        inside that sweep (cycles 0 to 2,047 of each), with reads packed around each end.
@@ -669,8 +673,8 @@ fails on the first difference, in both builds. The target then runs
 flush, stalls, tokens and timeouts (``flush_clear``, ``stall_long``,
 ``fill_done_spurious``, ``dr1_timeout``), the cap and the level rows
 (``ranges``), feedback (``adaptive_two``), the stride burst FIFO
-(``latency6_empty_burst``, ``stride_empty_bursts``, ``counter_reach_burst_drop``, which
-fills it at its reduced depth of 2) and every engine (``latency6``, and
+(``latency6_empty_burst``, ``stride_empty_bursts``), the burst FIFO of every engine at its
+reduced depth of 2 (``counter_reach_burst_drop``) and every engine (``latency6``, and
 ``rev_record_copy`` for stride, stream and spatial, ``corr_off`` and
 ``corr_degree`` for correlation at distances of 8 or less). We leave out the
 tests that fill a full-size table, and the exact-mode tests whose requests

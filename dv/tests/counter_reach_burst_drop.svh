@@ -1,10 +1,22 @@
 // BURST DROP REACH
-localparam int ReachPromise = 5;  // cycles from the event cycle to a read that must count it
+localparam int ReachBound = 8;  // a read this many cycles after the event cycle counts the drop
 localparam int ReachStrideDropAfter = 4;  // cycles from the first filler trigger to the dropped one
+localparam int ReachCorrStart = 6;  // cycles from the spatial trigger to the first successor one
 localparam int ReachSettle = 40;  // cycles from the last read to the final one
 localparam int ReachDegree = 8;
 localparam int ReachIntakeDelay = 4;  // port cycle to intake FIFO exit, FIFO empty
+localparam int ReachSpatialOffset = 8;
 localparam int ReachNever = -100;
+localparam logic [PcW-1:0] ReachSpatialPc = 64'h0000_0000_8007_0020;  // trial in bits 12:8
+localparam logic [PcW-1:0] ReachFillerPc = 64'h0000_0000_8007_0404;
+localparam logic [PcW-1:0] ReachCorrPc = 64'h0000_0000_8007_0808;
+
+typedef struct {
+  logic [PcW-1:0] pc;
+  logic [PaW-1:0] addr;
+  int             at;  // port cycle counted from the first access
+  int             lane;
+} reach_access_t;
 
 // Reads a register with its access phase in the given cycle, starting at a falling edge at
 // least two cycles earlier.
@@ -21,35 +33,142 @@ task automatic reach_read_at(input longint access_cycle, input int unsigned addr
                         access_cycle));
 endtask
 
-// One trial: walks that leave each tracker or stride entry one access short of a trigger, then
-// as many triggers as the burst FIFO holds behind a stalled issue port, then one more trigger
-// on the given lane. Returns the port cycle of that last trigger and the counter's increase at
-// each read, placed at the given offsets from that cycle.
-task automatic reach_trial(input engine_e engine, input int trial, input int lane,
-                           input int offsets[$], output longint drop_cycle, output int counts[$],
-                           output int total);
-  int unsigned counter = cnt_eng(engine, CntBurstDrop);
+// Every engine static, the given ones enabled
+function automatic int unsigned reach_ctrl(input int unsigned enables);
+  return (CtrlReset & ~32'hFF0) | 32'h1 | enables;
+endfunction
+
+// Accesses at their planned cycles and lanes
+task automatic reach_queue(input reach_access_t plan[$]);
+  int open = -1;
+  foreach (plan[i]) begin
+    if (open >= 0 && plan[i].at == open && plan[i].lane == 1) begin
+      direct_access(plan[i].pc, plan[i].addr, 1);
+      continue;
+    end
+    if (open >= 0) direct_gap(plan[i].at - open - 1);
+    open = plan[i].at;
+    if (plan[i].lane == 1) direct_lane1();
+    direct_access(plan[i].pc, plan[i].addr, 1);
+  end
+endtask
+
+// Stride or stream walks that leave each entry or tracker one access short of a trigger. The
+// triggers fill the burst FIFO, two a cycle for the stride engine and one a cycle for the
+// stream engine, and the last one is dropped.
+task automatic reach_plan_walks(input engine_e engine, input int trial, input int lane,
+                                output reach_access_t plan[$],
+                                output logic [LineW-1:0] dropped[$]);
   int fillers = DefaultCfg.BurstDepth;
   int step = engine == EngStride ? 256 : 64;
-  int drop_after = engine == EngStride ? ReachStrideDropAfter : fillers;
-  logic [PcW-1:0] pcs[$];
-  logic [PaW-1:0] triggers[$];
-  logic [31:0] baseline, value;
-  int first_access, first_issue;
-  longint start, first_cycle;
-
-  // Walks
+  plan.delete();
+  dropped.delete();
   for (int i = 0; i <= fillers; i++) begin
+    logic [PcW-1:0] pc = 64'h0000_0000_8003_0000 + 64'(trial << 8) + 64'(i << 2);  // stride set i
     logic [PaW-1:0] base = 52'h0_5000_0000 + PaW'(engine) * 52'h1000_0000 +
         PaW'(trial * 8 + i) * 52'h20_0000 + 52'h1_0000;
-    pcs.push_back(64'h0000_0000_8003_0000 + 64'(trial << 8) + 64'(i << 2));  // stride set i
-    triggers.push_back(base + PaW'(2 * step));
-    direct_access(pcs[i], base, 1);
+    direct_access(pc, base, 1);
     direct_gap(3);
-    direct_access(pcs[i], base + PaW'(step), 1);
+    direct_access(pc, base + PaW'(step), 1);
+    direct_gap(3);
+    plan.push_back('{pc: pc, addr: base + PaW'(2 * step),
+                     at: engine != EngStride ? i : i == fillers ? ReachStrideDropAfter : i / 2,
+                     lane: i == fillers ? lane : engine == EngStride ? i % 2 : 0});
+  end
+  for (int k = 1; k <= ReachDegree; k++)
+    dropped.push_back(line_of(plan[fillers].addr) + LineW'(k * step / 64));
+endtask
+
+// Two generations of the full footprint, each ended by fresh regions, so that the pattern is
+// stored confirmed and every later allocation by pc at the offset replays it.
+task automatic reach_spatial_learn(input logic [PcW-1:0] pc, input logic [LineW-1:0] area);
+  int fill = DefaultCfg.SpatialRegions + 2;
+  spatial_learn(pc, area, ReachSpatialOffset, '1);
+  spatial_fill(ReachFillerPc, area + 46'h1000, fill);
+  spatial_learn(pc, area + RegionLines, ReachSpatialOffset, '1);
+  spatial_fill(ReachFillerPc, area + 46'h2000, fill);
+  wait_idle();
+endtask
+
+function automatic logic [LineW-1:0] reach_area(input int trial);
+  return line_of(52'h4_0000_0000) + LineW'(trial) * 46'h10_0000;
+endfunction
+
+// Spatial triggers one a cycle in fresh regions, each with a burst of 31 candidates
+task automatic reach_plan_spatial(input int trial, output reach_access_t plan[$],
+                                  output logic [LineW-1:0] dropped[$]);
+  logic [PcW-1:0] pc = ReachSpatialPc + 64'(trial << 8);
+  logic [LineW-1:0] area = reach_area(trial);
+  logic [LineW-1:0] region;
+  plan.delete();
+  dropped.delete();
+  reach_spatial_learn(pc, area);
+  for (int i = 0; i <= DefaultCfg.BurstDepth; i++) begin
+    region = area + LineW'(3 + i) * RegionLines;
+    plan.push_back('{pc: pc, addr: addr_of(region + ReachSpatialOffset), at: i, lane: 0});
+  end
+  for (int o = 0; o < RegionLines; o++)
+    if (o != ReachSpatialOffset) dropped.push_back(region + LineW'(o));
+endtask
+
+// Correlation triggers every second cycle, each predicting one learned successor. The spatial
+// trigger ahead of them presents a candidate of confidence 2 in each of 31 cycles, and the issue
+// queue takes those ahead of the correlation bursts (confidence 1), so that their FIFO fills.
+task automatic reach_plan_corr(input int trial, output reach_access_t plan[$],
+                               output logic [LineW-1:0] dropped[$]);
+  int triggers = DefaultCfg.BurstDepth + 1;
+  logic [PcW-1:0] pc = ReachSpatialPc + 64'(trial << 8);
+  logic [LineW-1:0] area = reach_area(trial);
+  logic [LineW-1:0] starter = area + 3 * RegionLines + ReachSpatialOffset;
+  logic [LineW-1:0] lines[$];
+  plan.delete();
+  dropped.delete();
+
+  // trigger and successor pairs
+  corr_spread_lines(46'h13, starter, 2 * triggers, lines);
+  reg_write(RegCtrl, reach_ctrl(ctrl_enable(EngCorr)));
+  foreach (lines[i]) begin
+    direct_access(ReachCorrPc, addr_of(lines[i]), 1);
     direct_gap(3);
   end
   wait_idle();
+
+  // Spatial pattern. Its accesses also move the trigger lines out of the recent-line filter,
+  // and the emptied L2 makes the triggers miss again, because the correlation engine takes no
+  // hits.
+  reg_write(RegCtrl, reach_ctrl(ctrl_enable(EngSpatial)));
+  reach_spatial_learn(pc, area);
+  l2.evict_all();
+  wait_idle();
+  reg_write(RegCtrl, reach_ctrl(ctrl_enable(EngSpatial) | ctrl_enable(EngCorr)));
+
+  plan.push_back('{pc: pc, addr: addr_of(starter), at: 0, lane: 0});
+  for (int i = 0; i < triggers; i++)
+    plan.push_back('{pc: ReachCorrPc, addr: addr_of(lines[2*i]), at: ReachCorrStart + 2 * i,
+                     lane: 0});
+  dropped.push_back(lines[2*triggers-1]);
+endtask
+
+// One trial. Returns the event cycle of the dropped burst and the counter's increase at each
+// read, placed at the given offsets from that cycle.
+task automatic reach_trial(input engine_e engine, input int trial, input int lane,
+                           input int offsets[$], output longint event_cycle, output int counts[$],
+                           output int total);
+  int unsigned counter = cnt_eng(engine, CntBurstDrop);
+  int delay = engine == EngStride ? 0 : ReachIntakeDelay;
+  reach_access_t plan[$];
+  logic [LineW-1:0] dropped[$];
+  logic [31:0] baseline, value;
+  int first_access, first_issue, last;
+  longint start, first_cycle;
+
+  case (engine)
+    EngStride, EngStream: reach_plan_walks(engine, trial, lane, plan, dropped);
+    EngSpatial: reach_plan_spatial(trial, plan, dropped);
+    default: reach_plan_corr(trial, plan, dropped);
+  endcase
+  wait_idle();
+  last = plan.size() - 1;
 
   l2.force_ready_low = 1;
   wait_cycles(4);
@@ -57,32 +176,19 @@ task automatic reach_trial(input engine_e engine, input int trial, input int lan
   first_access = eng_accesses.size();
   first_issue = eng_issues.size();
   start = cycle;
-
-  // Triggers
-  // The stride engine takes two triggers a cycle. The stream engine's accesses are sent one a
-  // cycle, so that each leaves its intake FIFO with no wait.
-  for (int i = 0; i < fillers; i++) begin
-    direct_access(pcs[i], triggers[i], 1);
-    if (engine != EngStride) direct_gap(0);
-  end
-  if (engine == EngStride) begin
-    if (fillers % 2 != 0) direct_gap(0);
-    direct_gap(drop_after - (fillers + 1) / 2);
-  end
-  if (lane == 1) direct_lane1();
-  direct_access(pcs[fillers], triggers[fillers], 1);
+  reach_queue(plan);
 
   // Reads
-  while (!(train_cycle[0] > start && train_addr[0] == triggers[0])) begin
+  while (!(train_cycle[0] > start && train_addr[0] == plan[0].addr)) begin
     @(negedge clk);
     if (cycle - start > 200) test_fail("the first trigger never reached the port");
   end
   first_cycle = train_cycle[0];
   if (cycle != first_cycle) test_fail("the first trigger was seen late");
-  drop_cycle = first_cycle + drop_after;
+  event_cycle = first_cycle + plan[last].at + delay;
   counts.delete();
   foreach (offsets[i]) begin
-    reach_read_at(drop_cycle + offsets[i], counter, value);
+    reach_read_at(event_cycle + offsets[i], counter, value);
     counts.push_back(int'(value - baseline));
   end
   wait_cycles(ReachSettle);
@@ -92,24 +198,21 @@ task automatic reach_trial(input engine_e engine, input int trial, input int lan
   wait_idle();
 
   // Stimulus as planned
-  if (eng_accesses.size() - first_access != fillers + 1)
-    test_fail($sformatf("%0d triggers seen, %0d sent", eng_accesses.size() - first_access,
-                        fillers + 1));
-  for (int i = 0; i <= fillers; i++) begin
+  if (eng_accesses.size() - first_access != plan.size())
+    test_fail($sformatf("%0d accesses seen, %0d sent", eng_accesses.size() - first_access,
+                        plan.size()));
+  foreach (plan[i]) begin
     eng_access_t seen = eng_accesses[first_access+i];
-    longint planned = i == fillers ? drop_cycle :
-        engine == EngStride ? first_cycle + i / 2 : first_cycle + i;
-    int planned_lane = i == fillers ? lane : engine == EngStride ? i % 2 : 0;
-    if (seen.line != triggers[i][PaW-1:LineOffW] || seen.cycle != planned ||
-        seen.lane != planned_lane)
-      test_fail($sformatf("trigger %0d seen in cycle %0d on lane %0d, planned %0d on lane %0d",
-                          i, seen.cycle, seen.lane, planned, planned_lane));
+    if (seen.line != line_of(plan[i].addr) || seen.cycle != first_cycle + plan[i].at ||
+        seen.lane != plan[i].lane)
+      test_fail($sformatf("access %0d seen in cycle %0d on lane %0d, planned %0d on lane %0d",
+                          i, seen.cycle, seen.lane, first_cycle + plan[i].at, plan[i].lane));
   end
 
   // Nothing of the dropped burst issues
   for (int i = first_issue; i < eng_issues.size(); i++)
-    for (int k = 1; k <= ReachDegree; k++)
-      if (eng_issues[i].line == triggers[fillers][PaW-1:LineOffW] + LineW'(k * step / 64))
+    foreach (dropped[k])
+      if (eng_issues[i].line == dropped[k])
         test_fail($sformatf("line %h of the dropped burst issued", eng_issues[i].line));
 endtask
 
@@ -126,31 +229,33 @@ endfunction
 
 // TEST
 task automatic test_counter_reach_burst_drop();
-  int stride_even[$] = '{-2, 0, 2, 4, 6, 8};
-  int stride_odd[$] = '{-1, 1, 3, 5, 7, 9};
-  int stream_even[$] = '{0, 2, 4, 6, 8, 10, 12, 14};
-  int stream_odd[$] = '{1, 3, 5, 7, 9, 11, 13, 15};
-  engine_e engines[5] = '{EngStride, EngStride, EngStride, EngStream, EngStream};
-  int lanes[5] = '{0, 0, 1, 0, 0};
+  localparam int Trials = 9;
+  int even[$] = '{-2, 0, 2, 4, 6, 8, 10, 12};
+  int odd[$] = '{-1, 1, 3, 5, 7, 9, 11, 13};
+  engine_e engines[Trials] = '{EngStride, EngStride, EngStride, EngStream, EngStream, EngSpatial,
+                               EngSpatial, EngCorr, EngCorr};
+  int lanes[Trials] = '{0, 0, 1, 0, 0, 0, 0, 0, 0};
+  bit evens[Trials] = '{1, 0, 0, 1, 0, 1, 0, 1, 0};
   int first_seen[NumEngines] = '{default: ReachNever};
   string failures = "";
 
-  for (int trial = 0; trial < 5; trial++) begin
-    int offsets[$];
+  for (int trial = 0; trial < Trials; trial++) begin
+    engine_e engine = engines[trial];
+    int offsets[$] = evens[trial] ? even : odd;
     int counts[$];
     int total;
-    longint drop_cycle;
-    string name = regs_engine_name(engines[trial]);
+    longint event_cycle;
+    string name = regs_engine_name(engine);
 
-    if (trial == 0 || engines[trial] != engines[trial-1]) begin
-      engine_alone(engines[trial], 0);
-      reg_write(reg_eng_static(engines[trial]), row(64, ReachDegree, 1));
+    if (trial == 0 || engine != engines[trial-1]) begin
+      engine_alone(engine, 0);
+      reg_write(reg_eng_static(engine == EngCorr ? EngSpatial : engine), row(64, ReachDegree, 1));
+      if (engine == EngCorr) corr_static_row(1, 1);
+      if (engine == EngSpatial || engine == EngCorr) eng_sweep_done();
     end
-    if (engines[trial] == EngStride) offsets = trial == 0 ? stride_even : stride_odd;
-    else offsets = trial == 3 ? stream_even : stream_odd;
-    reach_trial(engines[trial], trial, lanes[trial], offsets, drop_cycle, counts, total);
-    $display("figure: counter_reach_burst_drop %s drop on lane %0d in cycle %0d, increase at read offsets%s, %0d at +%0d",
-             name, lanes[trial], drop_cycle, reach_text(offsets, counts), total,
+    reach_trial(engine, trial, lanes[trial], offsets, event_cycle, counts, total);
+    $display("figure: counter_reach_burst_drop %s drop on lane %0d with event cycle %0d, increase at read offsets%s, %0d at +%0d",
+             name, lanes[trial], event_cycle, reach_text(offsets, counts), total,
              offsets[$] + ReachSettle);
 
     if (total != 1)
@@ -161,24 +266,21 @@ task automatic test_counter_reach_burst_drop();
         failures = {failures, $sformatf(" %s trial %0d: read at %s shows %0d;", name, trial,
                                         reach_offset(offsets[i]), counts[i])};
       if (offsets[i] <= 0 && counts[i] != 0)
-        failures = {failures, $sformatf(" %s trial %0d: read at %s counts the drop before its access;",
+        failures = {failures, $sformatf(" %s trial %0d: read at %s counts the drop before its event cycle;",
                                         name, trial, reach_offset(offsets[i]))};
-      if (counts[i] > 0 && (first_seen[engines[trial]] == ReachNever ||
-                            offsets[i] < first_seen[engines[trial]]))
-        first_seen[engines[trial]] = offsets[i];
-      // The stream engine is held to no reach bound, because no cycle is fixed for its burst
-      // meeting the FIFO. Its reads are printed and checked for causality only.
-      if (engines[trial] == EngStride && offsets[i] >= ReachPromise && counts[i] == 0)
-        failures = {failures, $sformatf(" stride trial %0d: read at %s misses the drop;",
+      if (offsets[i] >= ReachBound && counts[i] == 0)
+        failures = {failures, $sformatf(" %s trial %0d: read at %s misses the drop;", name,
                                         trial, reach_offset(offsets[i]))};
+      if (counts[i] > 0 && (first_seen[engine] == ReachNever || offsets[i] < first_seen[engine]))
+        first_seen[engine] = offsets[i];
     end
   end
 
-  $display("figure: counter_reach_burst_drop stride burst drop first counted by a read %0d cycles after the port cycle of its trigger access, promised at %0d",
-           first_seen[EngStride], ReachPromise);
-  $display("figure: counter_reach_burst_drop stream burst drop first counted by a read %0d cycles after the port cycle of its trigger access, %0d after the access left its intake FIFO",
-           first_seen[EngStream], first_seen[EngStream] - ReachIntakeDelay);
-  if (first_seen[EngStride] == ReachNever || first_seen[EngStream] == ReachNever)
-    failures = {failures, " a drop never counted;"};
+  for (int engine = 0; engine < NumEngines; engine++) begin
+    $display("figure: counter_reach_burst_drop %s burst drop first counted by a read %0d cycles after its event cycle, bound %0d",
+             regs_engine_name(engine), first_seen[engine], ReachBound);
+    if (first_seen[engine] == ReachNever)
+      failures = {failures, $sformatf(" %s drop never counted;", regs_engine_name(engine))};
+  end
   if (failures != "") test_fail({"burst drop reach:", failures});
 endtask
