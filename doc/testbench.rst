@@ -495,8 +495,10 @@ phases in ``range_common.svh``. Tests that need the spatial or correlation engin
        which the trigger leaves its intake FIFO for the others. Two trials of each engine take
        the even and the odd offsets. A read at or before the event cycle must not count the
        drop, every read 8 or more cycles after it must, exactly one drop is counted and no line
-       of the dropped burst is issued. The first offset that counts each engine's drop is
-       printed
+       of the dropped burst is issued. The last check is weak, because the pending queue is
+       full before the dropped burst would be presented, so its lines could not issue even if
+       it had been kept. The single drop and the FIFO depth are what identify the dropped
+       burst. The first offset that counts each engine's drop is printed
    * - ``regs_status_sweep``
      - ``STATUS`` bit 8 read across the sweep after reset, after a flush and after a flush
        inside that sweep (cycles 0 to 2,047 of each), with reads packed around each end.
