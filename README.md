@@ -6,9 +6,9 @@ cycle, trains four engines on them and sends at most one prefetch a cycle into
 the L2's prefetch queue. It keeps up to 48 prefetches in flight and throttles
 each engine in a closed loop on accuracy, lateness, pollution and mesh load.
 The registers sit behind an APB4 slave. Every engine is enabled at reset.
-This is version 1.0 of the engine with the stride engine's empty-burst fix,
-whose layout misses setup by 5.9 ps (see Layout). Its L2 companion, described
-below, is in development.
+This is version 1.0 of the engine with the stride engine's empty-burst fix
+and its registered burst-drop count. Its L2 companion, described below, is in
+development.
 
 ```
  training x2 ──► apf_train ──┬──────────────► apf_stride ──► burst FIFO ──┐
@@ -196,13 +196,12 @@ which takes several hours and is left out of CI.
 
 Each run ends with a summary that fails on an unrouted net, a router DRC
 violation, a negative setup or hold slack at the slow (WC) or fast (BC)
-corner, or a missing report. Every unit has been laid out, and every unit but
-`apf_stride` passes:
+corner, or a missing report. Every unit has been laid out and passes:
 
 | Unit | Cells after synthesis | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time |
 |---|---|---|---|---|---|---|---|---|
 | apf_train | 16,520 | 19,148 of 19,148 | 0 | +269.0 ps | +32.5 ps | +762.0 ps | +33.2 ps | 89 min |
-| apf_stride | 22,896 | 23,560 of 23,560 | 0 | -5.9 ps (fails) | +34.1 ps | +712.4 ps | +30.4 ps | 36 min |
+| apf_stride | 23,362 | 23,956 of 23,956 | 0 | +79.3 ps | +36.6 ps | +758.7 ps | +31.0 ps | 46 min |
 | apf_stream | 8,164 | 8,134 of 8,134 | 0 | +362.1 ps | +20.1 ps | +843.6 ps | +39.4 ps | 24 min |
 | apf_spatial | 23,797 | 23,304 of 23,304 | 0 | +266.8 ps | +55.7 ps | +728.6 ps | +37.9 ps | 43 min |
 | apf_corr | 54,493 | 52,567 of 52,567 | 0 | +144.2 ps | +79.7 ps | +601.9 ps | +34.7 ps | 37 min |
@@ -220,15 +219,10 @@ The `apf_train` and `apf_issue` runs took RTL whose only other later change is
 in comments, and `apf_regs` RTL before the package gained a constant that only
 `apf_corr` uses and two reworded comments.
 
-The `apf_stride` run misses setup at WC by 5.9 ps on the path from stage 3's
-reach forwarding through the region test of a burst's first candidate and
-the burst FIFO's accept chain to the burst-drop output. The output's
-external delay is referenced to the ideal clock, so the path also carries
-the clock tree's insertion delay of 187 ps. A first run, whose lane-1
-test subtracted the lane gap before the region add, missed by 25.6 ps. The
-release layout before the fix met +56.3 ps. At 54,493 cells the reduced correlation engine is the largest unit,
-because its 64-entry table and history are flops, and its detailed routing
-peaks at about 17 GB. On the skewed table before its last timing change, a
+The `apf_stride` run's worst path at WC runs from the stage-1 access register
+into the table entry update. At 54,493 cells the reduced correlation engine
+is the largest unit, because its 64-entry table and history are flops, and
+its detailed routing peaks at about 17 GB. On the skewed table before its last timing change, a
 first run was stopped by the machine running out of memory beside the
 full-size synthesis, and a second, resumed from global routing, passed
 (+55.3 ps setup at WC).
@@ -347,14 +341,6 @@ Known issues of the L2:
 
 Each line is a known gap of this version and its reason.
 
-- The layout of `apf_stride` misses setup at the slow corner by 5.9 ps
-  (`make pnr UNIT=stride`, two runs, best -5.9 ps), on the path from the
-  reach forwarding of stage 3 through the region test of a burst's first
-  candidate and the burst FIFO's accept chain to the burst-drop event
-  output. The fix that keeps an empty burst out of the FIFO put the region
-  test in front of the FIFO's write and drop logic. The release layout
-  before it met +56.3 ps. The engine is therefore not signed off in this
-  version.
 - In `make synth` the correlation engine's worst slack is +148.8 ps, below
   the 261 ps margin of the release, on a net of 18 loads that the mapping
   left on one x1 cell. Its logic is unchanged since the run that gave
