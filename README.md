@@ -153,38 +153,32 @@ test 696 s, mutants 839 s, coverage 1,446 s, side by side).
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
 before placement, on data pins. The run on the RTL of this version gave
-529,551 cells and 94,538 um2, no failing endpoint, and these worst slacks per
-unit. Every unit but `apf_corr` is above the 261 ps (15% of the period) that
-the release asks for:
+524,139 cells and 94,311 um2, no failing endpoint, and these worst slacks per
+unit, every one above the 261 ps (15% of the period) that the release asks
+for:
 
 | Unit | Worst slack |
 |---|---|
-| apf_train | +510.7 ps |
-| apf_stride | +352.1 ps |
-| apf_stream | +371.6 ps |
-| apf_spatial | +452.0 ps |
-| apf_corr | +148.8 ps |
-| apf_issue | +561.9 ps |
-| apf_feedback | +578.4 ps |
-| apf_regs | +581.6 ps |
-| block outputs | +485.4 ps |
+| apf_train | +521.9 ps |
+| apf_stride | +306.5 ps |
+| apf_stream | +316.1 ps |
+| apf_spatial | +490.8 ps |
+| apf_corr | +415.3 ps |
+| apf_issue | +584.8 ps |
+| apf_feedback | +582.5 ps |
+| apf_regs | +512.4 ps |
+| block outputs | +295.9 ps |
 
-The correlation engine's worst path runs from the far write's registered
-read data into the held entries, through one x1 cell that drives 18 loads
-unbuffered for 531 ps. Its logic is the same as in the run before this
-version, which gave +351.1 ps, because its only change since is two
-assertions, so we take the difference to come from the technology mapping.
-Before placement the synthesis does not resize or buffer, and the layout of
-`apf_corr` met +144.2 ps. The first run of the skewed successor table gave
-the correlation engine +13.0 ps, on a path from the training count through
-the far write's stamp compare and way select into the held entries. The
-compare now runs in the cycle that registers the far write's read data,
-against the count that the write slot will have.
+The first run of the skewed successor table gave the correlation engine
++13.0 ps, on a path from the training count through the far write's stamp
+compare and way select into the held entries. The compare now runs in the
+cycle that registers the far write's read data, against the count that the
+write slot will have.
 
 ### Layout
 
 `make pnr` places and routes the reduced build (`APF_SMALL`) on ASAP7 at
-575 MHz. The whole reduced build synthesizes to 160,883 cells, past the
+575 MHz. The whole reduced build synthesizes to 161,419 cells, past the
 40,000 above which the requirements let the layout run at reduced sizes or
 unit by unit, so we run it unit by unit at the reduced sizes. Each unit is
 the top of its own run (`make pnr UNIT=stride` builds `apf_stride` in
@@ -231,7 +225,7 @@ full-size synthesis, and a second, resumed from global routing, passed
 netlist of the whole reduced build. Started from X, the netlist must leave
 reset with every control output known, and a unit-stride sequence must give
 the prefetches that the stride rules give at the reset settings. It passed on
-this version (160,883 cells, 53 of 53 prefetches). The same test runs on the RTL under
+this version (161,419 cells, 53 of 53 prefetches). The same test runs on the RTL under
 Verilator (`make gate-rtl`), because Icarus does not read the package, and
 passed too.
 
@@ -341,10 +335,12 @@ Known issues of the L2:
 
 Each line is a known gap of this version and its reason.
 
-- In `make synth` the correlation engine's worst slack is +148.8 ps, below
-  the 261 ps margin of the release, on a net of 18 loads that the mapping
-  left on one x1 cell. Its logic is unchanged since the run that gave
-  +351.1 ps.
+- The technology mapping of `make synth` moves a unit's slack between runs
+  whose logic for that unit is the same. The correlation engine gave
+  +351.1 ps, +148.8 ps and +415.3 ps in the last three runs, whose only
+  changes were elsewhere or in assertions, and the +148.8 ps run was below
+  the 261 ps margin, on one x1 cell that drove 18 loads unbuffered. Before
+  placement the synthesis neither resizes nor buffers.
 - Uniform random lines over 4 MiB provoke no candidate from any engine, so
   `perf_random_lines` passes without demonstrating the throttle. The random
   runs and recurring random lines (`perf_random_runs`, `perf_random_reuse`)
