@@ -1108,9 +1108,9 @@ alone.
 The port keeps a budget of at most ``EventCredits`` credits, full after a
 reset of the L2. In every cycle the budget gains one credit, loses two when
 an L2-fill prefetch is taken and one when an LLC-only prefetch is taken, and
-is then limited to ``EventCredits``. The port is ready only while the budget
-holds two credits or more, so ready does not depend on the prefetch offered
-and the budget never falls below one. In any ``n`` consecutive cycles the
+is then limited to ``EventCredits``. The port is ready only in a cycle that
+begins with two credits or more, so ready does not depend on the prefetch
+offered and the budget never falls below one. In any ``n`` consecutive cycles the
 port therefore takes prefetches that cause at most ``n + EventCredits - 1``
 events.
 
