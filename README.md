@@ -139,16 +139,16 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | gather kernel | none | 12.7% coverage, 98.5% accuracy, 100.0% timely | perf_kernels |
 | Requests of each level row on the same triggers, LEVEL0 to LEVEL4 | none above the next row | stride 94, 133, 205, 285, 381; stream 66, 86, 111, 158, 234; spatial 16, 32, 64, 96, 124; correlation 128, 128, 256, 256, 256 | level_rows_monotone |
 
-`make coverage` gave 100% of the engine RTL's lines (550 of 550) and 99.7%
-of its branches (621 of 623) after 11 exclusions, each with its reason in
+`make coverage` gave 100% of the engine RTL's lines (551 of 551) and 99.7%
+of its branches (623 of 625) after 11 exclusions, each with its reason in
 `dv/coverage/exclusions.txt`, and hit every one of its 28 cover points. The
 two branches not taken are the saturation of the level-0 count and of the
 backoff in `apf_feedback` (64 epoch ends at level 0, five failed climbs),
 which no test reaches. `make mutants` killed 28 of the 30 rows with their
 named tests, eqy proved one equivalent, and one is waived. `.ci/run` on a
 clean clone of this version with an empty HOME, on this machine's eight cores
-with no other build running, took 1,446 s (lint 72 s, elab 65 s, formal 42 s,
-test 696 s, mutants 839 s, coverage 1,446 s, side by side).
+with no other build running, took 1,553 s (lint 91 s, elab 85 s, formal 49 s,
+test 794 s, mutants 935 s, coverage 1,553 s, side by side).
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
