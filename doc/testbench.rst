@@ -1321,7 +1321,7 @@ Figures
 
 Each figure test prints a line starting with ``figure:`` and fails when the
 specification's target is missed. The measured column comes from ``make
-l2-tests`` on the first complete L2 RTL, at full size.
+l2-tests`` at full size.
 
 .. list-table::
    :header-rows: 1
@@ -1595,11 +1595,7 @@ budget holds the prefetch port in half the cycles without a read waiting.
 In ``sys_issue_peak`` the budget holds the port in 7,470 of the 13,803
 cycles in which the engine offers a prefetch. The streams read two lines a
 cycle against one filled prefetch every two cycles, so about half the reads
-still miss, and the coverage is the same as on the RTL without the budget.
-That RTL took 61 prefetches in a row and 6,320 of 6,795 with fewer than two
-credits, with about the same waits and hit latencies (12,083 read-cycles,
-203 of 4,092 hits within 8 cycles). The failing tests are
-listed in ``dv/sys/known_failing.txt``.
+still miss. The failing tests are listed in ``dv/sys/known_failing.txt``.
 
 ``make sys-build`` builds ``build/sys/obj/Vapf_sys_tb_top`` from
 ``rtl/apf.f`` and the L2's own files, linked with the trace reader and the L2
