@@ -447,7 +447,6 @@ module apf_stride
   // BURST FIFO
   logic [$clog2(NumWrites+1)-1:0] dropped;
   logic [1:0] dropped_q;
-  logic age_out;
 
   apf_burst #(
       .Depth    (Cfg.BurstDepth),
@@ -465,7 +464,7 @@ module apf_stride
       .cand_o      (cand_o),
       .cand_ready_i(cand_ready_i),
       .drop_o      (dropped),
-      .age_out_o   (age_out)
+      .age_out_o   (events_o.burst_age_out)
   );
 
   // The drop count follows the region test of both writes, so it leaves through a register to keep
@@ -479,7 +478,6 @@ module apf_stride
   end
 
   assign events_o.burst_drop = dropped_q;
-  assign events_o.burst_age_out = age_out;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -267,9 +267,7 @@ module apf_sys_tb_top;
     end else begin
       take_run = 0;
     end
-    budget_credits += 1;
-    if (issue_valid && issue_ready) budget_credits -= issue.fill == FillL2 ? 2 : 1;
-    if (budget_credits > int'(Cfg.EventCredits)) budget_credits = Cfg.EventCredits;
+    budget_credits = event_budget_next(budget_credits, issue_valid && issue_ready, issue.fill);
     if (issue_valid && !issue_ready) issue_blocked++;
     for (int port = 0; port < NumPorts; port++)
       if (req_valid[port] && !req_ready[port]) demand_blocked++;

@@ -70,6 +70,12 @@ package apf_l2_tb_pkg;
     return int'(id >> EntryW) & (Cfg.Banks - 1);
   endfunction
 
+  // Event budget of the prefetch port after one cycle, from the cycle's transfer alone
+  function automatic int event_budget_next(int credits, bit taken, fill_e fill);
+    int next = credits + 1 - (!taken ? 0 : (fill == FillL2) ? 2 : 1);
+    return (next > int'(Cfg.EventCredits)) ? int'(Cfg.EventCredits) : next;
+  endfunction
+
   function automatic logic [PaW-1:0] addr_of(line_t line, int unsigned offset = 0);
     return {line, LineOffW'(offset)};
   endfunction

@@ -195,12 +195,9 @@ module apf_l2_tb_top;
   // Credits of the prefetch port, tracked from its transfers only. Engine resets, flushes and
   // prefetch enable leave them, and a credit is gained in every cycle.
   function automatic void budget_cycle();
-    int spent = 0;
     if (prefetch_ready && event_budget < 2)
       test_fail($sformatf("prefetch ready high with %0d event credits", event_budget));
-    if (prefetch_valid && prefetch_ready) spent = prefetch.fill == FillL2 ? 2 : 1;
-    event_budget = event_budget + 1 - spent;
-    if (event_budget > int'(Cfg.EventCredits)) event_budget = int'(Cfg.EventCredits);
+    event_budget = event_budget_next(event_budget, prefetch_valid && prefetch_ready, prefetch.fill);
   endfunction
 
   // SCOREBOARD
