@@ -133,44 +133,46 @@ module apf_corr
     return age[0] > age[1];
   endfunction
 
-  // Training write of P: its own entry, way 0 first, else the invalid or older way, way 1 on a tie
+  // Way of a training write of P: its own entry, way 0 first, else the invalid or older way, way 1
+  // on a tie
+  function automatic logic way_of(input logic [CorrWays-1:0] match, input ways_t entries,
+                                  input logic older);
+    if (|match) return !match[0];
+    if (!entries.way[0].valid) return 1'b0;
+    if (!entries.way[1].valid) return 1'b1;
+    return !older;
+  endfunction
+
+  // Entry written for P in the way chosen: a new entry, or P's own entry with the line as its
+  // most recent successor
+  function automatic entry_t written_entry(input entry_t entry, input logic hit,
+                                           input logic repeated, input logic [CorrTagW-1:0] tag,
+                                           input logic [LineW-1:0] line,
+                                           input logic [CorrStampW-1:0] count);
+    entry_t result;
+    result = entry;
+    if (!hit) begin
+      result = '{valid: 1'b1, tag: tag, succ0: line, succ1_valid: 1'b0, succ1: '0, stamp: '0};
+    end else if (!repeated) begin
+      result.succ1 = entry.succ0;
+      result.succ1_valid = 1'b1;
+      result.succ0 = line;
+    end
+    result.stamp = count;
+    return result;
+  endfunction
+
+  // Training write of P from the entries and keys alone
   function automatic update_t update_of(input ways_t entries, input keys_t keys,
                                         input logic [LineW-1:0] line,
                                         input logic [CorrStampW-1:0] count, input logic older);
     update_t result;
     logic [CorrWays-1:0] match;
-    logic [CorrWays-1:0] repeated;
     match = way_hits(entries, keys);
-    for (int w = 0; w < CorrWays; w++) begin
-      repeated[w] = entries.way[w].succ0 == line;
-    end
-
-    if (|match) begin
-      result.way = !match[0];
-    end else if (!entries.way[0].valid) begin
-      result.way = 1'b0;
-    end else if (!entries.way[1].valid) begin
-      result.way = 1'b1;
-    end else begin
-      result.way = !older;
-    end
-
-    result.entry = entries.way[result.way];
-    if (!(|match)) begin
-      result.entry = '{
-          valid: 1'b1,
-          tag: keys[result.way].tag,
-          succ0: line,
-          succ1_valid: 1'b0,
-          succ1: '0,
-          stamp: '0
-      };
-    end else if (!repeated[result.way]) begin
-      result.entry.succ1 = entries.way[result.way].succ0;
-      result.entry.succ1_valid = 1'b1;
-      result.entry.succ0 = line;
-    end
-    result.entry.stamp = count;
+    result.way = way_of(match, entries, older);
+    result.entry = written_entry(entries.way[result.way], |match,
+                                 entries.way[result.way].succ0 == line, keys[result.way].tag,
+                                 line, count);
     return result;
   endfunction
 
@@ -344,20 +346,35 @@ module apf_corr
   logic ram_we_q;
   logic [CorrWays-1:0][IndexW-1:0] ram_addr_q;
   entry_t ram_wdata_q;
-  logic far_slot_q;  // the slot is a far write, whose data and way are formed in the slot
+  logic far_slot_q;  // the slot is a far write, whose data is formed in the slot
   logic [CorrWays-1:0] ram_req;
   logic ram_we;
   logic [CorrWays-1:0][IndexW-1:0] ram_addr;
   entry_t ram_wdata;
   logic far_slot;
   logic train_slot;
-  update_t adjacent_write;
   ways_t ram_rdata;
   ways_t read_data_q;  // raw read data, for the prediction and the far write
   ways_t held_q;  // entries of the last line in the history, with that access's write applied
 
-  assign adjacent_write = update_of(held_q, work_s1_q.past, work_s1_q.access.line, count_q,
-                                   older_first(held_q, count_q));
+  // ADJACENT WRITE
+  // The held entries are registered with their tag compare against the keys of their own line,
+  // which are P's keys when the next access trains at distance 1, and with their age compare
+  // against the count of that access's write slot. Only the successor compare waits for the
+  // slot, beside the way select, so the way that selects the write data comes from registers.
+  logic [CorrWays-1:0] held_match_q;
+  logic held_older_q;
+  logic [CorrWays-1:0] held_repeated;
+  update_t adjacent_write;
+
+  for (genvar w = 0; w < CorrWays; w++) begin : g_held_repeated
+    assign held_repeated[w] = held_q.way[w].succ0 == work_s1_q.access.line;
+  end
+
+  assign adjacent_write.way = way_of(held_match_q, held_q, held_older_q);
+  assign adjacent_write.entry = written_entry(
+      held_q.way[adjacent_write.way], |held_match_q, held_repeated[adjacent_write.way],
+      work_s1_q.past[adjacent_write.way].tag, work_s1_q.access.line, count_q);
 
   always_comb begin : p_slot
     ram_req    = '0;
@@ -414,24 +431,30 @@ module apf_corr
   end
 
   // FAR WRITE
-  // The entries of P return one cycle before the write, so the write and its way are formed in
-  // the slot from the registered read data. Only the way chosen is enabled. The ages are compared
-  // when the read data is registered, against the count the write slot will have, because the
-  // subtract and compare in the write slot would sit ahead of the way select.
+  // The entries of P return one cycle before the write. That cycle compares them with P's keys,
+  // ages and line and registers the way, so the write slot forms the entry and enables only the
+  // way chosen from registers alone.
+  logic [CorrWays-1:0] past_match;  // in the cycle P's entries return
+  logic [CorrWays-1:0] past_repeated;
+  logic far_way_q;
+  logic far_hit_q;
+  logic [CorrWays-1:0] far_repeated_q;
   update_t far_write;
-  logic far_older_q;
-  logic [CorrWays-1:0] far_match;
-  logic far_hit;
   logic [CorrWays-1:0] table_req;
   entry_t table_wdata;
 
-  assign far_write = update_of(read_data_q, work_s3_q.past, work_s3_q.access.line, count_q,
-                               far_older_q);
-  assign far_match = way_hits(read_data_q, work_s3_q.past);
-  assign far_hit   = |far_match;
+  assign past_match = way_hits(ram_rdata, work_s2_q.past);
+  for (genvar w = 0; w < CorrWays; w++) begin : g_past_repeated
+    assign past_repeated[w] = ram_rdata.way[w].succ0 == work_s2_q.access.line;
+  end
+
+  assign far_write.way = far_way_q;
+  assign far_write.entry = written_entry(
+      read_data_q.way[far_way_q], far_hit_q, far_repeated_q[far_way_q],
+      work_s3_q.past[far_way_q].tag, work_s3_q.access.line, count_q);
 
   for (genvar w = 0; w < CorrWays; w++) begin : g_way
-    assign table_req[w] = ram_req_q[w] && (!far_slot_q || (far_write.way == w));
+    assign table_req[w] = ram_req_q[w] && (!far_slot_q || (far_way_q == w));
 
     apf_ram_1p #(
         .Depth(Rows),
@@ -451,21 +474,34 @@ module apf_corr
   // READ DATA
   // The read of M returns in stage 2 for an adjacent access and in stage 3 for a far one, the same
   // cycle as that access's own write. A write to one of M's entries then replaces the read data
-  // in the held entries, which the next access trains from at distance 1.
+  // in the held entries, which the next access trains from at distance 1. The entry written
+  // holds P's tag, so its compare with M's keys needs no read data.
   logic write_adjacent;
   logic write_far;
   logic read_q;
   logic capture;
+  logic capture_far;
   logic [CorrWays-1:0] capture_write;
+  keys_t line_keys;  // keys of M, in a capture cycle
+  keys_t line_past;  // keys of P, in a capture cycle
+  logic [CorrWays-1:0] line_match;
+  ways_t held_next;
+  logic [CorrWays-1:0] held_match;
 
   assign write_adjacent = valid_s2_q && work_s2_q.access.adjacent && work_s2_q.train;
   assign write_far = valid_s3_q && !work_s3_q.access.adjacent && work_s3_q.train;
-  assign capture = (valid_s2_q && work_s2_q.access.adjacent)
-      || (valid_s3_q && !work_s3_q.access.adjacent);
+  assign capture_far = valid_s3_q && !work_s3_q.access.adjacent;
+  assign capture = (valid_s2_q && work_s2_q.access.adjacent) || capture_far;
+  assign line_keys = capture_far ? work_s3_q.access.keys : work_s2_q.access.keys;
+  assign line_past = capture_far ? work_s3_q.past : work_s2_q.past;
+  assign line_match = way_hits(ram_rdata, line_keys);
 
   for (genvar w = 0; w < CorrWays; w++) begin : g_capture
     assign capture_write[w] = table_req[w]
         && ((write_adjacent && work_s2_q.same[w]) || (write_far && work_s3_q.same[w]));
+    assign held_next.way[w] = capture_write[w] ? table_wdata : ram_rdata.way[w];
+    assign held_match[w] = capture_write[w] ? (line_past[w].tag == line_keys[w].tag)
+        : line_match[w];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_read_control
@@ -479,10 +515,14 @@ module apf_corr
   always_ff @(posedge clk_i) begin : p_read_data
     if (read_q) begin
       read_data_q <= ram_rdata;
-      far_older_q <= older_first(ram_rdata, count_next);
+      far_way_q <= way_of(past_match, ram_rdata, older_first(ram_rdata, count_next));
+      far_hit_q <= |past_match;
+      far_repeated_q <= past_repeated;
     end
-    for (int w = 0; w < CorrWays; w++) begin
-      if (capture) held_q.way[w] <= capture_write[w] ? table_wdata : ram_rdata.way[w];
+    if (capture) begin
+      held_q <= held_next;
+      held_match_q <= held_match;
+      held_older_q <= older_first(held_next, count_next);
     end
   end
 
@@ -562,11 +602,26 @@ module apf_corr
       flush
   ) |-> train_slot_q && ram_we_q && (far_slot_q == write_far));
 
-  // The far write follows its read, so the registered age compare is the write slot's own.
+  // The far write follows its read, and the compares registered with the read data give the
+  // write that the entries and keys give in the slot.
   a_far_read_before :
   assert property (@(posedge clk_i) disable iff (!rst_ni) far_slot_q && train_slot_q |-> $past(
       read_q
-  ) && (far_older_q == older_first(read_data_q, count_q)));
+  ) && (far_write == update_of(
+      read_data_q, work_s3_q.past, work_s3_q.access.line, count_q, older_first(read_data_q, count_q)
+  )));
+
+  // The compares registered with the held entries are those of the next training write at
+  // distance 1, whose P is the line of the held entries and whose slot has the count they took.
+  a_adjacent_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   live_s1 && work_s1_q.access.adjacent && work_s1_q.train |-> adjacent_write
+                   == update_of(held_q, work_s1_q.past, work_s1_q.access.line, count_q,
+                                older_first(held_q, count_q)));
+
+  a_held_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   capture |=> held_match_q == way_hits(held_q, $past(line_keys)));
 
   a_no_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
@@ -583,6 +638,12 @@ module apf_corr
                    train_slot_q |-> table_wdata.valid && (table_wdata.stamp == count_q));
 
   // A far write that finds P keeps its entry where it is.
+  logic [CorrWays-1:0] far_match;
+  logic far_hit;
+
+  assign far_match = way_hits(read_data_q, work_s3_q.past);
+  assign far_hit   = |far_match;
+
   a_far_hit_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_far && far_hit |-> far_match[far_write.way]
