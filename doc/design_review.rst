@@ -770,7 +770,8 @@ Faults found in the RTL
 Tests written from the specifications found N-37, L2-14, L2-15, L2-27 and
 L2-28 in the RTL, N-37 after the engine's release. Each fix has a test that failed
 before it and passes after it. The layout of the stride unit found N-38 in
-the fix of N-37, and the test of N-38's fix found N-39 in the specification. The fix of L2-14 adds landing slots to the L2's
+the fix of N-37, and the test of N-38's fix found N-39 in the specification.
+``make synth`` found N-40 in the correlation engine. The fix of L2-14 adds landing slots to the L2's
 memory arbiter, which changed the architecture, so it got the same review
 from the requirements and the changed specification (L2-16 to L2-19). Those
 four were faults of the specification's text and are fixed there.
@@ -862,6 +863,21 @@ fixed in the model.
        for the stride engine and the leave cycle of the intake FIFO for the
        others, and its reach is 7 cycles.
      - ``counter_reach_burst_drop``
+   * - N-40
+     - ``make synth`` at full size gave the correlation engine +77.8 ps of
+       worst slack, under the 261 ps margin. The far write compared P's
+       registered entries with its keys in the write slot, and that way
+       select drove the table's write data and every bit of the held entries
+       in the same cycle, through one gate with 18 loads before placement.
+       The distance-1 write chose its way from tag and age compares of the
+       held entries in its own slot.
+     - medium
+     - The far write's tag, age and successor compares and its way register
+       with P's read data. The held entries register with their tag compare
+       against their own line's keys and their age compare against the next
+       slot's count, so both writes select their way from registers.
+     - ``make synth`` (fails under the margin), the unit testbench and the
+       correlation tests
    * - L2-14
      - L2-fill prefetches of consecutive absent lines offered one a cycle
        with a 60-cycle memory fill 0.42 a cycle, and 58% of those taken are
