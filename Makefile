@@ -220,10 +220,13 @@ clean:
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=4
 
+# The run fails when the worst setup slack into any unit (its flops and macros) or at
+# the block outputs is under 15% of the clock period at the slow corner.
 .PHONY: synth
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl RUN_LOG_NAME_STEM=1_3_timing_wc
+	python3 syn/synth_summary.py --reports $(BUILD)/synth/reports/asap7/apf/base
 
 # PLACE AND ROUTE (reduced build)
 # The whole reduced build is past the cell count that one layout run can take here, so
