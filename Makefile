@@ -188,7 +188,7 @@ mutants: sim-build sim-small-asap7-build $(UNIT_TESTS:%=$(BUILD)/unit/%/sim)
 # Every model in dv/murphi runs with its own limit of five minutes, and only rumur's
 # no-error verdict passes. The progress lines stay in the log.
 MURPHI_MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
-MURPHI_LIMIT := 600
+MURPHI_LIMIT := 300
 MURPHI_PROGRESS := states explored in\|liveness constraints proved in\|constraints remaining
 
 .PHONY: rumur-install $(MURPHI_MODELS:%=murphi-%)

@@ -1748,10 +1748,11 @@ hint register, the prefetch queue with its age limit and drops, and the flush
 in its six steps. Each op is one atomic step that follows the outcome tables.
 
 The model starts in one of two setups. With the engine attached, the L1 and
-the engine use three lines. With the prefetch port idle, the L1 uses four
-lines, because a dirty victim finds every write-back entry or data slot taken
-only when a line is in each way, one in an entry and one more is filled or
-installed.
+the engine use three lines, and the L1 keeps at most two requests
+outstanding. With the prefetch port idle, the L1 keeps up to three requests
+outstanding on four lines. It needs four because a dirty victim finds every
+write-back entry or data slot taken only when a line is in each way, one in
+an entry and one more is filled or installed.
 
 Data is kept per line as the latest value or an older one, and every
 write-back carries a value new to its line, which is enough to show a lost or
@@ -1803,10 +1804,12 @@ fails when a change makes one of them unreachable.
      - Model
      - Reduced build
    * - Ports, IDs a port
-     - 2, 2, at most 3 requests outstanding together
+     - 2, 2, at most 3 requests outstanding together without the engine and
+       2 with it
      - 2, 256
    * - Requests taken while a use is deferred
-     - Up to 2 outstanding while an MSHR holds it, 1 while a line holds it
+     - Up to 1 outstanding while a line holds it, and the 2 of the engine
+       setup while an MSHR holds it
      - Not limited by it
    * - Deferred uses
      - On one line at a time
@@ -1854,12 +1857,18 @@ The model leaves out:
   deferred than the size table gives. These bounds keep the run within its
   time limit. Without them the run explored about 2.5 million states and did
   not finish within five minutes.
+* A third request outstanding while the engine is attached. In that setup no
+  request meets an MSHR whose two targets are taken, and the retry queue
+  is full only while no MSHR holds a target. The setup without the engine
+  reaches both, but with no prefetch, mark or deferred use. The bound keeps
+  the run within its time limit with a margin. With three requests in both
+  setups, ``make model`` explored 1,267,798 states in 258 s at a one-minute
+  load average of 1.9 to 4.0 on this machine's 8 CPUs.
 * A read issued again from the retry queue that meets a mark or a deferred
   use. With the engine attached no fill waits for a write-back entry, a line
-  that a waiting read needs cannot be prefetched, and the third read that
-  would retry on a full MSHR is not taken while the MSHR holds a deferred late
-  merge. Such a read is given the choice of an event entry, but the run never
-  reaches one that makes or sends a use.
+  that a waiting read needs cannot be prefetched, and no read waits on a full
+  MSHR, because that takes a third request. Such a read is given the choice
+  of an event entry, but the run never reaches one that makes or sends a use.
 * The order of the retry queue and the fill buffer as a property. No check
   depends on it, and a copy of the model that issues the newest eligible entry
   first also passes.
@@ -1872,13 +1881,13 @@ The model leaves out:
      - Rules fired
      - Time
    * - ``make model`` (``apf_l2_msg``, rumur 2025.02.02, 2 threads, both setups)
-     - 1,267,798
-     - 8,474,787
-     - 247 s
+     - 505,723
+     - 2,965,529
+     - 102 s
 
-The time was taken while other jobs loaded the machine. Right after it, the
-model without deferred uses (995,019 states) took 175 s. About half of the
-time is the final liveness proof, which runs on one thread.
+The time was taken while other builds ran on the machine, a synthesis among
+them, at a one-minute load average of 4.0 to 5.0 on its 8 CPUs. About half of
+it is the final liveness proof, which runs on one thread.
 
 The model found no counterexample to the rules of this specification. Copies
 of it with one rule removed fail on the sequences below, so each one is a
@@ -2138,7 +2147,8 @@ late merge is lost.
    * - ``make model`` (``apf_l2_pipe``)
      - 2,879,353
      - 6,942,879
-     - 106 s to check with two threads
+     - 137 s to check with two threads, at a one-minute load average of
+       7.5 to 9.3 on 8 CPUs
 
 What the model leaves out:
 

@@ -3,7 +3,7 @@ const
   PORT_COUNT: 2;
   ID_COUNT: 2;               -- IDs a port
   REQUEST_LIMIT: 3;          -- outstanding requests of both ports together
-  MSHR_DEFERRED_LIMIT: 2;    -- the same while an MSHR holds a deferred late merge
+  ENGINE_REQUEST_LIMIT: 2;   -- the same while the engine is attached
   LINE_DEFERRED_LIMIT: 1;    -- the same while a line holds a deferred use
   LINE_COUNT: 4;             -- every line maps to the one set
   ENGINE_LINE_COUNT: 3;      -- lines in use while the engine is attached
@@ -325,8 +325,9 @@ begin
   return exists m: Mshr do mshr[m].valid & mshr[m].discard endexists;
 end;
 
--- The L1 takes fewer requests while a use is deferred, to bound the state space. An MSHR
--- that holds one still lets a later read merge.
+-- The L1 takes fewer requests with the engine attached, and fewer still while a line
+-- holds a deferred use, to bound the state space. An MSHR that holds a deferred late
+-- merge still lets a later read merge.
 function RequestCap(): 1..REQUEST_LIMIT;
 begin
   if exists w: Way do
@@ -334,8 +335,8 @@ begin
      endexists
   then
     return LINE_DEFERRED_LIMIT;
-  elsif exists m: Mshr do mshr[m].valid & mshr[m].deferred endexists then
-    return MSHR_DEFERRED_LIMIT;
+  elsif withEngine then
+    return ENGINE_REQUEST_LIMIT;
   endif;
   return REQUEST_LIMIT;
 end;

@@ -292,9 +292,11 @@ block is in development: the test failures below are open.
 its reference-model self-test (`l2-model-test`), its unit testbenches, its
 top-level tests against the C reference model (`l2-tests`) and the system test
 of `apf_top` attached to `apf_l2_top` (`sys-tests`). `make model` runs the two
-Murphi models of its ordering rules with rumur, outside CI. On this machine the
-message model explored 1,267,798 states in 247 s and the pipeline model
-2,879,353 states in 106 s, each with no error, with other builds running.
+Murphi models of its ordering rules with rumur, outside CI. Each model has a
+limit of five minutes, and one that runs past it fails. On this machine the
+message model explored 505,723 states in 102 s and the pipeline model
+2,879,353 states in 137 s, each with no error, while other builds ran
+(one-minute load average 4.0 to 5.0 and 7.5 to 9.3 on 8 CPUs).
 
 | Measure | Target | Measured | Test |
 |---|---|---|---|
