@@ -2192,8 +2192,8 @@ What the model leaves out:
   unused, so the model only adds empty slots and spacing.
 * Livelock. The deadlock check finds a bank that can no longer move. A copy
   of the model with the liveness property that every state can reach an empty
-  bank passes as well, but it takes two and a half times as long, near the
-  five-minute limit, so the run leaves it out.
+  bank passes as well, but it takes about two and a half times as long as the
+  model, which is past the five-minute limit, so the run leaves it out.
 
 We made these decisions where the specification is silent or leaves a
 choice:
