@@ -475,7 +475,8 @@ module apf_corr
   // The read of M returns in stage 2 for an adjacent access and in stage 3 for a far one, the same
   // cycle as that access's own write. A write to one of M's entries then replaces the read data
   // in the held entries, which the next access trains from at distance 1. The entry written
-  // holds P's tag, so its compare with M's keys needs no read data.
+  // holds P's tag and the slot's count, so its compares with M's keys and the next count need
+  // neither the read data nor the write data.
   logic write_adjacent;
   logic write_far;
   logic read_q;
@@ -487,6 +488,7 @@ module apf_corr
   logic [CorrWays-1:0] line_match;
   ways_t held_next;
   logic [CorrWays-1:0] held_match;
+  logic [CorrWays-1:0][CorrStampW-1:0] held_age;  // at the next slot's count
 
   assign write_adjacent = valid_s2_q && work_s2_q.access.adjacent && work_s2_q.train;
   assign write_far = valid_s3_q && !work_s3_q.access.adjacent && work_s3_q.train;
@@ -502,6 +504,8 @@ module apf_corr
     assign held_next.way[w] = capture_write[w] ? table_wdata : ram_rdata.way[w];
     assign held_match[w] = capture_write[w] ? (line_past[w].tag == line_keys[w].tag)
         : line_match[w];
+    assign held_age[w] = capture_write[w] ? count_next - count_q
+        : count_next - ram_rdata.way[w].stamp;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_read_control
@@ -522,7 +526,7 @@ module apf_corr
     if (capture) begin
       held_q <= held_next;
       held_match_q <= held_match;
-      held_older_q <= older_first(held_next, count_next);
+      held_older_q <= held_age[0] > held_age[1];
     end
   end
 
@@ -622,6 +626,10 @@ module apf_corr
   a_held_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    capture |=> held_match_q == way_hits(held_q, $past(line_keys)));
+
+  a_held_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   capture |=> held_older_q == older_first(held_q, $past(count_next)));
 
   a_no_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_adjacent && write_far));
