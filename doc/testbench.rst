@@ -861,6 +861,69 @@ back. The tests of the table are these:
        lines on the end rows) with random settings, stalls, levels, enables
        and flushes, so ``T`` wraps many times
 
+The back-to-back tests run after the random traffic. They drive the training
+write and the entries held for it with every access leaving the intake at the
+minimum spacing, and a check in each test confirms that spacing from the exit
+cycles. The distance and the enable are changed in the cycle after an access
+leaves, so consecutive accesses can differ. Each test compares the candidates
+at the port with lines written out in the test, probes the entries at distance
+64 and checks that every burst push, exit and sweep cycle of the test agreed
+with the reference. The reference count is kept per test, so a failure is
+reported by the test that caused it and not by the checks over all tests.
+
+The lines of these tests are partners of A chosen so that every pair of lines
+shares a row only where the plan says so, also in the reduced build. The
+expected lines follow from the specification's rules apart from the reference,
+which checks the same accesses push by push.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - M equals P
+     - A A B A at distance 1 and A A C A B at distance 2, where a line trains
+       itself and the next access shifts that entry, and A A B C A, which
+       writes one entry in two consecutive far accesses
+   * - A B A B
+     - At distances 1, 2 and 3
+   * - successors kept and shifted
+     - Degree 2, with new successors and repeated ones, including a repeat
+       that must keep the second successor, at distances 1 and 2
+   * - allocation
+     - The invalid way, the older way and the older way after a renewed
+       stamp, each allocation reading rows written by the access before it,
+       at distances 1 and 2
+   * - older way across the wrap
+     - 254 or 255 fillers put the stamps of the two ways on both sides of the
+       wrap of ``T``
+   * - tie and wrapped age
+     - 253, 254 and 255 fillers between the two writes give an age of 256
+       that reads 0, a tie (way 1 replaced) and an older way 0, with the
+       second write in the access right before the allocation
+   * - write on the row read
+     - A training write into the way-0 or the way-1 entry that the same
+       access reads for its own line, followed by an allocation that must
+       see it, at distances 1 and 2
+   * - distances in turn
+     - Distances 1, 2, 1, 2 and 3, 1, 3, 1 over lines on the rows of A, so
+       distance-1 writes start from entries held by far accesses and the
+       reverse
+   * - disabled access, flush between accesses
+     - One access discarded while the write of the access before it is due,
+       and a flush between two exits, after which training starts as from
+       reset
+   * - flush in each stage
+     - A training access on row 0 or on the last row of both ways, at
+       distance 1 (flush in stages 0 to 3) and 2 (stages 0 to 4), counted
+       from its exit, and once without a flush. The flushed access gives no
+       candidate and leaves no entry after the sweep
+
+A flush after the push cycle is not tested. The burst FIFO is emptied by the
+flush, and whether the candidate of that push has left by then is not fixed at
+the unit's ports. The order in which the sweep clears the rows is not given in
+the specification, so the tests of the flush use both end rows.
+
 The value of ``T`` cannot be seen at the ports. A flush clears every entry, and
 only differences of stamps written since then decide, so the flush test shows
 only that the rule works from the flush as it does from reset. The unit target

@@ -18,6 +18,7 @@ module apf_corr_tb;
   localparam int unsigned DrainLimit = 1000;  // cycles, far above eight exits
   localparam int unsigned DrainPerAccess = 4;  // cycles, above the longest exit spacing
   localparam int unsigned ShownLines = 20;
+  localparam int unsigned PlanTries = 64;  // partners tried for a planned line
 
   typedef struct {
     logic [LineW-1:0] line;
@@ -122,6 +123,9 @@ module apf_corr_tb;
   int sweep_errors;
   int compared;
   int mismatches;
+  int marked_mismatches;  // counts at the start of a back-to-back test
+  int marked_timing_errors;
+  int marked_sweep_errors;
 
   function automatic logic [31:0] hash_of(input logic [LineW-1:0] line);
     return line[31:0] * Multiplier;
@@ -592,6 +596,112 @@ module apf_corr_tb;
     settings.engine[EngCorr].static_row = row;
   endtask
 
+  // BACK-TO-BACK HELPERS
+  function automatic int spacing_of(input int distance);
+    return (distance == 0) ? 1 : (distance == 1) ? 2 : 3;
+  endfunction
+
+  function automatic void apply_row(input int distance, input int degree);
+    settings.engine[EngCorr].enable = distance != 0;
+    if (distance != 0) set_static(distance, degree);
+  endfunction
+
+  // Sends the lines back to back. Each access takes the next distance in turn, set as soon as
+  // the access ahead of it has left, and a distance of 0 disables the engine for that access.
+  task automatic paced(input logic [LineW-1:0] lines[$], input int distances[$],
+                       input int degree);
+    int base;
+    int first;
+    int span;
+    base = exits;
+    first = 0;
+    span = 0;
+    apply_row(distances[0], degree);
+    foreach (lines[k]) send(lines[k]);
+    for (int k = 1; k < lines.size(); k++) begin
+      while (exits < base + k) @(negedge clk);
+      if (k == 1) first = last_exit;
+      span += spacing_of(distances[(k-1)%distances.size()]);
+      apply_row(distances[k%distances.size()], degree);
+    end
+    while (exits < base + lines.size()) @(negedge clk);
+    settings.engine[EngCorr].enable = 1'b1;
+    check("accesses leave at the minimum spacing",
+          (lines.size() < 2) || (last_exit - first == span));
+    drain();
+  endtask
+
+  // Sends the lines back to back at one distance and flushes in one cycle, counted from the exit
+  // of the access with the given index (stage 0) and taken from the exit of the access ahead
+  // of it, so a negative stage falls between the two exits
+  task automatic paced_flush(input logic [LineW-1:0] lines[$], input int distance,
+                             input int degree, input int index, input int stage);
+    int base;
+    int target;
+    base = exits;
+    set_static(distance, degree);
+    foreach (lines[k]) send(lines[k]);
+    while (exits < base + index) @(negedge clk);
+    target = last_exit + ((distance == 1) ? 2 : 3) + stage;
+    while (cycle < target) @(negedge clk);
+    cmd.flush = 1'b1;
+    @(negedge clk);
+    cmd.flush = 1'b0;
+    drain();
+    sweep_wait();
+  endtask
+
+  // Two lines share a row of a way exactly when their labels for that way are equal
+  function automatic bit rows_as_planned(input logic [LineW-1:0] lines[$], input int rows0[$],
+                                         input int rows1[$]);
+    foreach (lines[i]) begin
+      foreach (lines[j]) begin
+        if ((row_of(0, lines[i]) == row_of(0, lines[j])) != (rows0[i] == rows0[j])) return 1'b0;
+        if ((row_of(1, lines[i]) == row_of(1, lines[j])) != (rows1[i] == rows1[j])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The first partner of the line, other than the planned lines, that keeps every line on its
+  // planned rows. It joins the plan with the given labels.
+  function automatic logic [LineW-1:0] planned_partner(
+      input logic [LineW-1:0] line, input bit share0, input bit share1, input int row0,
+      input int row1, inout logic [LineW-1:0] lines[$], inout int rows0[$], inout int rows1[$]);
+    logic [LineW-1:0] other;
+    bit fits;
+    other = line;
+    for (int n = 1; n <= PlanTries; n++) begin
+      other = partner(line, n, share0, share1);
+      fits = 1'b1;
+      foreach (lines[k]) if (lines[k] == other) fits = 1'b0;
+      lines.push_back(other);
+      rows0.push_back(row0);
+      rows1.push_back(row1);
+      if (fits && rows_as_planned(lines, rows0, rows1)) return other;
+      void'(lines.pop_back());
+      void'(rows0.pop_back());
+      void'(rows1.pop_back());
+    end
+    lines.push_back(other);
+    rows0.push_back(row0);
+    rows1.push_back(row1);
+    return other;
+  endfunction
+
+  task automatic begin_phase(input string name);
+    start(name);
+    marked_mismatches = mismatches;
+    marked_timing_errors = timing_errors;
+    marked_sweep_errors = sweep_errors;
+  endtask
+
+  // Burst pushes, exits, the sweep window and sweep drops since begin_phase
+  task automatic check_reference(input string name);
+    check(name, (mismatches == marked_mismatches) && (timing_errors == marked_timing_errors)
+          && (sweep_errors == marked_sweep_errors) && (sweep_drops == expected_drops));
+  endtask
+
   // TESTS
   // Five lines on five rows of each way of the reduced table as well
   localparam logic [LineW-1:0] A = 46'h0123_4567_8;
@@ -600,6 +710,355 @@ module apf_corr_tb;
   localparam logic [LineW-1:0] D = 46'h0444_2223_1;
   localparam logic [LineW-1:0] E = 46'h0555_3334_A;
   localparam logic [LineW-1:0] Boundary8M = 46'h2_0000;  // first line past 8 MiB
+
+  // The training write and the held entries with accesses at the minimum spacing. Every test
+  // also compares each burst push with the reference, and keeps its own count of mismatches.
+  task automatic back_to_back_tests();
+    logic [LineW-1:0] x;
+    logic [LineW-1:0] y;
+    logic [LineW-1:0] u;
+    logic [LineW-1:0] q;
+    logic [LineW-1:0] v;
+    logic [LineW-1:0] r;
+    logic [LineW-1:0] last_row_line;  // on the last row of both ways
+    logic [LineW-1:0] edge_line;
+    logic [LineW-1:0] neighbour;
+    logic [LineW-1:0] lines[$];
+    logic [LineW-1:0] expected[$];
+    logic [LineW-1:0] plan[$];
+    logic [LineW-1:0] successors[$];
+    int rows0[$];
+    int rows1[$];
+    int latency;
+    string row_name;
+
+    // X and Y are on both rows of A, U and Q on its way-0 row only, V on its way-1 row only and
+    // R on the way-0 row of V alone. The labels name rows, and a partner that would share a row
+    // with a line of another label is passed over.
+    $display("apf_corr_tb: back-to-back lines");
+    plan = '{A, B, C, D, E};
+    rows0 = '{1, 2, 3, 4, 5};
+    rows1 = '{1, 2, 3, 4, 5};
+    x = planned_partner(A, 1'b1, 1'b1, 1, 1, plan, rows0, rows1);
+    y = planned_partner(A, 1'b1, 1'b1, 1, 1, plan, rows0, rows1);
+    u = planned_partner(A, 1'b1, 1'b0, 1, 9, plan, rows0, rows1);
+    q = planned_partner(A, 1'b1, 1'b0, 1, 11, plan, rows0, rows1);
+    v = planned_partner(A, 1'b0, 1'b1, 8, 1, plan, rows0, rows1);
+    r = planned_partner(v, 1'b1, 1'b0, 8, 10, plan, rows0, rows1);
+    check("back-to-back lines on their rows", rows_as_planned(plan, rows0, rows1));
+
+    // Z on row 0 or on the last row of both ways, with two successors off its rows
+    for (int tag = 0; tag < int'(SearchLimit); tag++) begin
+      last_row_line = line_of_index0('0, IndexW'(LastIndex), TagW'(tag));
+      if (index1_of(last_row_line) == IndexW'(LastIndex)) break;
+    end
+    check("lines on the end rows", (row_of(0, 46'h2_0000_0000) == 0) && (row_of(
+          1, 46'h2_0000_0000) == 0) && (row_of(0, last_row_line) == int'(Rows) - 1) && (row_of(
+          1, last_row_line) == int'(Rows) - 1));
+
+    // TRAINING ONTO ITS OWN LINE
+    // A A B A at distance 1: the second A writes A->A into the entry its own prediction read,
+    // and B shifts it to A->B from the entries that access held.
+    begin_phase("back to back, M equals P at distance 1");
+    paced('{A, A, B, A}, '{1}, 2);
+    expect_lines("A A B A predicts B and A", '{B, A});
+    probe_lines('{A, B});
+    expect_lines("A holds B and A, B holds A", '{B, A, A});
+    check_reference("reference, M equals P at distance 1");
+
+    // A A C A B at distance 2 writes A->C and then A->A in the next access. A A B C A writes
+    // A->B and A->C in consecutive accesses.
+    begin_phase("back to back, M equals P at distance 2");
+    paced('{A, A, C, A, B}, '{2}, 2);
+    expect_lines("A A C A B predicts C", '{C});
+    probe_lines('{A, C});
+    expect_lines("A holds A and C, C holds B", '{A, C, B});
+    check_reference("reference, M equals P at distance 2");
+
+    begin_phase("back to back, two far writes to one entry");
+    paced('{A, A, B, C, A}, '{2}, 2);
+    expect_lines("A A B C A predicts C and B", '{C, B});
+    probe_lines('{A, B});
+    expect_lines("A holds C and B, B holds A", '{C, B, A});
+    check_reference("reference, two far writes to one entry");
+
+    // A B A B at distances 1, 2 and 3
+    begin_phase("back to back, A B A B at distance 1");
+    paced('{A, B, A, B, A}, '{1}, 2);
+    expect_lines("A B A B A at distance 1", '{B, A, B});
+    check_reference("reference, A B A B at distance 1");
+
+    begin_phase("back to back, A B A B at distance 2");
+    paced('{A, B, A, B, A, B}, '{2}, 2);
+    expect_lines("A B A B A B at distance 2", '{A, B});
+    check_reference("reference, A B A B at distance 2");
+
+    begin_phase("back to back, A B A B at distance 3");
+    paced('{A, B, A, B, A, B, A}, '{3}, 2);
+    expect_lines("A B A B A B A at distance 3", '{B, A, B});
+    check_reference("reference, A B A B at distance 3");
+
+    // SUCCESSOR KEPT AND SHIFTED
+    // A->B, A->C (shift), A->B (shift), A->B (kept, so A keeps C as its second successor). At
+    // distance 2 C->C is written with C->D as its second successor and is then kept.
+    begin_phase("back to back, successors kept and shifted at distance 1");
+    paced('{A, B, A, C, A, B, A, B, A}, '{1}, 2);
+    expect_lines("A B A C A B A B A", '{B, C, B, A, B, C, A, B, C});
+    probe_lines('{A, B, C});
+    expect_lines("A keeps C as its second successor", '{B, C, A, A});
+    check_reference("reference, successors at distance 1");
+
+    begin_phase("back to back, successors kept and shifted at distance 2");
+    paced('{A, C, B, C, A, D, B, C, A, C, B, C, A}, '{2}, 2);
+    expect_lines("A C B C A D B C A C B C A", '{B, A, D, C, B, D, C, A, C, D, B});
+    probe_lines('{A, B, C, D});
+    expect_lines("C keeps D as its second successor", '{B, A, C, D, C});
+    check_reference("reference, successors at distance 2");
+
+    // ALLOCATION
+    // An invalid way, the older way, and the older way after A's stamp was renewed, at both
+    // distances. Each allocation reads the rows that the access before it has just written.
+    for (int distance = 1; distance <= 2; distance++) begin
+      begin_phase($sformatf("back to back, allocation into the invalid way at distance %0d",
+                            distance));
+      if (distance == 1) begin
+        paced('{B, A, x, C}, '{1}, 2);
+      end else begin
+        paced('{A, x, B, C}, '{2}, 2);
+      end
+      expect_lines("no prediction", '{});
+      probe_lines('{A, x});
+      expected = (distance == 1) ? '{x, C} : '{B, C};
+      expect_lines("X beside A in way 1", expected);
+      check_reference($sformatf("reference, invalid way at distance %0d", distance));
+
+      begin_phase($sformatf("back to back, the older way replaced at distance %0d", distance));
+      if (distance == 1) begin
+        paced('{A, x, y, B}, '{1}, 2);
+      end else begin
+        paced('{A, x, y, B, C}, '{2}, 2);
+      end
+      expect_lines("no prediction", '{});
+      probe_lines('{A, x, y});
+      expected = (distance == 1) ? '{y, B} : '{B, C};
+      expect_lines("Y replaced A", expected);
+      check_reference($sformatf("reference, older way at distance %0d", distance));
+
+      begin_phase($sformatf("back to back, a renewed stamp at distance %0d", distance));
+      if (distance == 1) begin
+        paced('{A, x, A, y, B}, '{1}, 2);
+        expect_lines("A predicts X", '{x});
+      end else begin
+        paced('{A, x, A, y, B, C}, '{2}, 2);
+        expect_lines("no prediction", '{});
+      end
+      probe_lines('{A, x, y});
+      expected = (distance == 1) ? '{y, x, B} : '{B, A, C};
+      expect_lines("Y replaced X", expected);
+      check_reference($sformatf("reference, renewed stamp at distance %0d", distance));
+    end
+
+    // N fillers before A X Y put the stamps of A and X at 254 and 255, or 255 and 0, so X is
+    // younger only modulo 256. Only the probes are compared, as fillers of the reduced build can
+    // hit each other's entries.
+    for (int distance = 1; distance <= 2; distance++) begin
+      for (int count = StampPeriod - 2; count <= StampPeriod - 1; count++) begin
+        begin_phase($sformatf("back to back, older way across the wrap, %0d fillers, distance %0d",
+                              count, distance));
+        fillers(A, 46'h0777_0000_0, count, lines);
+        lines.push_back(A);
+        lines.push_back(x);
+        lines.push_back(y);
+        lines.push_back(B);
+        if (distance == 2) lines.push_back(C);
+        paced(lines, '{distance}, 2);
+        seen.delete();
+        probe_lines('{A, x, y});
+        expected = (distance == 1) ? '{y, B} : '{B, C};
+        expect_lines("Y replaced A", expected);
+        check_reference($sformatf("reference, wrap with %0d fillers at distance %0d", count,
+                                  distance));
+      end
+    end
+
+    // A B, N fillers, X Y. With 253 fillers A's age is 256 and reads 0, with 254 the two ages are
+    // equal, and both replace X. With 255 A is older and is replaced. X's write comes from the
+    // access right before the one that allocates Y.
+    for (int distance = 1; distance <= 2; distance++) begin
+      for (int count = StampPeriod - 3; count <= StampPeriod - 1; count++) begin
+        begin_phase($sformatf("back to back, tie and wrapped age, %0d fillers, distance %0d",
+                              count, distance));
+        fillers(A, 46'h0777_0000_0, count, lines);
+        expected = '{lines[0]};
+        lines.push_front(B);
+        lines.push_front(A);
+        lines.push_back(x);
+        lines.push_back(y);
+        lines.push_back(D);
+        if (distance == 2) lines.push_back(E);
+        paced(lines, '{distance}, 2);
+        seen.delete();
+        probe_lines('{A, x, y});
+        if (count < int'(StampPeriod) - 1) begin
+          expected = (distance == 1) ? '{B, D} : '{expected[0], E};
+          expect_lines("Y replaced X", expected);
+        end else begin
+          expected = (distance == 1) ? '{y, D} : '{D, E};
+          expect_lines("Y replaced A", expected);
+        end
+        check_reference($sformatf("reference, tie with %0d fillers at distance %0d", count,
+                                  distance));
+      end
+    end
+
+    // WRITE ONTO THE ROW THAT THE ACCESS READS
+    // U's access writes A into way 0 on U's own way-0 row. At distance 1 C's access allocates U
+    // from the entries U's access held, at distance 2 C's access allocates Q on that row.
+    begin_phase("back to back, write on the way-0 row read, distance 1");
+    paced('{E, A, u, C}, '{1}, 2);
+    expect_lines("no prediction", '{});
+    probe_lines('{A, u});
+    expect_lines("U beside A in way 1", '{u, C});
+    check_reference("reference, way-0 row at distance 1");
+
+    begin_phase("back to back, write on the way-0 row read, distance 2");
+    paced('{E, A, q, u, C}, '{2}, 2);
+    expect_lines("no prediction", '{});
+    probe_lines('{A, q, u});
+    expect_lines("Q beside A in way 1", '{u, C});
+    check_reference("reference, way-0 row at distance 2");
+
+    // R and U hold the way-0 rows of V and A. A's access writes V into way 1 on A's own way-1
+    // row, and the next allocation on those rows must replace U, the older way, not V.
+    begin_phase("back to back, write on the way-1 row read, distance 1");
+    set_static(1, 2);
+    walk('{r, B, u, D});
+    paced('{v, A, C}, '{1}, 2);
+    expect_lines("no prediction", '{});
+    probe_lines('{u, v, A});
+    expect_lines("A replaced U", '{A, C});
+    check_reference("reference, way-1 row at distance 1");
+
+    begin_phase("back to back, write on the way-1 row read, distance 2");
+    set_static(1, 2);
+    walk('{r, B, u, D, E, C});
+    paced('{v, y, A, B}, '{2}, 2);
+    expect_lines("B predicts U", '{u});
+    probe_lines('{u, v, y, A});
+    expect_lines("Y replaced U", '{A, B});
+    check_reference("reference, way-1 row at distance 2");
+
+    // DISTANCE SWITCHED
+    // Distances 1, 2, 1, 2 and 3, 1, 3, 1, so distance-1 writes start from entries held by far
+    // accesses, and far reads follow distance-1 writes to the same rows.
+    begin_phase("back to back, distances 1 and 2 in turn");
+    paced('{y, A, u, v, A, x, A, x, v, x}, '{1, 2}, 2);
+    expect_lines("candidates of distances 1 and 2", '{v, u, v, u, A, x, A, v, x});
+    probe_lines('{A, x, y, u, q, v, B});
+    expect_lines("entries after distances 1 and 2", '{v, u, x, v, x, A});
+    check_reference("reference, distances 1 and 2");
+
+    begin_phase("back to back, distances 3 and 1 in turn");
+    paced('{v, q, B, y, A, q, u, C, u, x}, '{3, 1}, 2);
+    expect_lines("candidates of distances 3 and 1", '{A, C});
+    probe_lines('{A, x, y, u, q, v, B});
+    expect_lines("entries after distances 3 and 1", '{q, u, x, C, u, q, y});
+    check_reference("reference, distances 3 and 1");
+
+    // DISABLE AND FLUSH BETWEEN ACCESSES
+    // C is discarded while the training write of the access before it is due. At distance 1 Y
+    // then trains X from the entries that X's access held, where X's access has just written A,
+    // and at distance 2 D reads X's rows again and must find A there.
+    begin_phase("back to back, disabled access at distance 1");
+    paced('{E, A, x, C, y}, '{1, 1, 1, 0, 1}, 2);
+    expect_lines("no prediction", '{});
+    probe_lines('{A, x, y});
+    expect_lines("X beside A, C skipped", '{x, y});
+    check_reference("reference, disabled access at distance 1");
+
+    begin_phase("back to back, disabled access at distance 2");
+    paced('{A, x, B, C, D}, '{2, 2, 2, 0, 2}, 2);
+    expect_lines("no prediction", '{});
+    probe_lines('{A, x});
+    expect_lines("X beside A, C skipped", '{B, D});
+    check_reference("reference, disabled access at distance 2");
+
+    // A flush in the cycle after the exit of C (of D at distance 2), and one access behind it,
+    // which leaves during the sweep and is dropped. After the sweep C A B (C A D B at distance 2)
+    // trains as from reset.
+    for (int distance = 1; distance <= 2; distance++) begin
+      begin_phase($sformatf("back to back, flush between accesses at distance %0d", distance));
+      if (distance == 1) begin
+        paced_flush('{A, B, C, D}, 1, 2, 3, -1);
+      end else begin
+        paced_flush('{A, B, C, D, E}, 2, 2, 4, -2);
+      end
+      expect_lines("no prediction", '{});
+      if (distance == 1) begin
+        paced('{C, A, B}, '{1}, 2);
+      end else begin
+        paced('{C, A, D, B}, '{2}, 2);
+      end
+      expect_lines("no prediction after the flush", '{});
+      probe_lines('{A, B, C, D});
+      expected = (distance == 1) ? '{B, A} : '{B, D};
+      expect_lines("only the training after the flush", expected);
+      check_reference($sformatf("reference, flush between accesses at distance %0d", distance));
+    end
+
+    // FLUSH IN EACH STAGE
+    // Z on row 0 or on the last row of both ways, W beside it, S and T off its rows. Z's access
+    // predicts S and writes W into way 1 on Z's rows. A flush from its exit cycle to its push
+    // cycle ends both, and a write that landed after the sweep had passed the row would remain.
+    // Stage -1 runs the sequence without a flush.
+    for (int end_row = 0; end_row < 2; end_row++) begin
+      edge_line = (end_row == 0) ? 46'h2_0000_0000 : last_row_line;
+      row_name = (end_row == 0) ? "first" : "last";
+      neighbour = partner(edge_line, 1, 1'b1, 1'b1);
+      fillers(edge_line, 46'h0888_0000_0, 2, successors);
+      for (int distance = 1; distance <= 2; distance++) begin
+        latency = (distance == 1) ? NearLatency : FarLatency;
+        for (int stage = -1; stage <= latency; stage++) begin
+          if (stage < 0) begin
+            begin_phase($sformatf("back to back, %s row, distance %0d, no flush", row_name,
+                                  distance));
+          end else begin
+            begin_phase($sformatf("back to back, %s row, distance %0d, flush in stage %0d",
+                                  row_name, distance, stage));
+          end
+          set_static(1, 2);
+          walk('{edge_line, successors[0]});
+          if (distance == 1) begin
+            lines = '{neighbour, edge_line};
+          end else begin
+            lines = '{neighbour, successors[1], edge_line};
+          end
+          if (stage < 0) begin
+            paced(lines, '{distance}, 2);
+            if (distance == 1) begin
+              expect_lines("Z predicts S", '{successors[0]});
+            end else begin
+              expect_lines("Z predicts W and S", '{neighbour, successors[0]});
+            end
+            probe_lines('{edge_line, neighbour, successors[0]});
+            if (distance == 1) begin
+              expected = '{successors[0], edge_line, neighbour};
+            end else begin
+              expected = '{neighbour, successors[0], edge_line, successors[1]};
+            end
+            expect_lines("W beside Z", expected);
+          end else begin
+            paced_flush(lines, distance, 2, lines.size() - 1, stage);
+            expect_lines("Z's prediction ended", '{});
+            probe_lines('{edge_line, neighbour, successors[0]});
+            expect_lines("nothing written after the sweep", '{});
+          end
+          check_reference($sformatf("reference, %s row, distance %0d, stage %0d", row_name,
+                                    distance, stage));
+        end
+      end
+    end
+  endtask
 
   initial begin
     logic [LineW-1:0] lines[$];
@@ -1138,6 +1597,8 @@ module apf_corr_tb;
     check("exit timing over all tests", timing_errors == 0);
     check("sweep window over all tests", sweep_errors == 0);
     check("sweep drops over all tests", sweep_drops == expected_drops);
+
+    back_to_back_tests();
 
     $display("apf_corr_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "apf_corr_tb: failures");
