@@ -376,6 +376,92 @@ functions:
        every row an entry of its own, and every row must be proposed once in each later
        pass. The later-pass coverage is printed without a target
 
+Correlation training tests
+--------------------------
+
+``corr_train_ways`` and ``corr_train_timing`` drive every case of the correlation engine's
+training write and of the entries it holds from the access ahead, and wherever the recent-line
+filter allows they send each engine access so that it leaves the intake FIFO right after the
+access ahead. They switch every other engine off, run in exact mode, and keep the engine static
+at distance 1 and degree 2, with every level row at distance 2 and an epoch of 65,536 accesses so
+that no epoch ends. ``corr_train_common.svh`` holds their stimulus, reference and checks.
+
+The stimulus is built as follows:
+
+* A line that the engine must see again lies in a slow range of the L2 model (40,000 cycles), so
+  its first demand miss stays open and every later access is shown as a miss. The test raises
+  the L2 model's demand MSHRs so that the core never waits for one.
+* Between two accesses of one line, hits on lines the L2 holds move the line out of the
+  recent-line filter without reaching the engine. The pool holds twice the filter's lines and
+  is touched once while the engine is disabled, and each run has as many hits as the filter
+  needs.
+* An access sent two cycles after the one ahead at distance 1, and three at a larger distance,
+  leaves right after it. Across a run of hits, a backlog of lines seen once, sent two a cycle
+  ahead of the line, keeps the intake FIFO busy, and its length comes from the exit rule for
+  the lane in which it starts.
+* Key lines are built by their rows: a way-0 index by undoing the fold, and a way-1 row by
+  search, also on one row or both rows of another line. Lines seen once avoid the key lines'
+  rows.
+* A replacement is followed by a probe of the line that a wrong choice would have replaced,
+  and before the probes that must show both successors a flood (a chain one longer than the
+  recent-issue filter, walked twice) pushes the earlier requests out of that filter.
+
+Each phase checks every port access against the plan (cycle, lane, hit or miss) and the
+correlation requests, in order, against a reference that replays the port through the
+recent-line filter, the intake FIFO with its exit rule, the register writes in force at each
+exit and at each due cycle, the flushes with their sweeps, and the skewed table of
+``engines_common.svh``. Once the port is quiet the model must hold no candidate that was not
+issued, also before each flush, which forgets them. The reference also checks that the stimulus
+reached each case it was built for: the access left right after the one ahead, the way it wrote,
+whether it allocated, the ages it compared and its outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Phase
+   * - ``corr_train_ways``
+     - A line followed by itself at distance 1, on a held entry and on a new one, with the
+       first repeat right after the line. Four lines 2^32 lines apart, each right after the
+       one ahead. A walk at distance 40 (8 in a reduced build) whose lines repeat at the
+       distance
+   * -
+     - Lines A and B at distance 1 on rows of their own, on one way-0 row and on one way-1
+       row. B is placed right after its training write of A lands on the row B has read, and
+       A is probed. Then A and B in turn with a third successor once, and pairs of lines on one
+       row walked at distance 20 (8), so that the line D places back alternates
+   * -
+     - After a flush, the first access finds an empty history. Way 0 first, way 1 beside a
+       valid way 0, way 0 beside a valid way 1, the older way in each way, equal ages 256
+       writes apart, ages 262 and 240 read as 6 and 240, and a renewal and an allocation by
+       the access right ahead
+   * - ``corr_train_timing``
+     - Five passes over 72 lines (12) at distances 1, 2 and 7 in turn, each access right after
+       the one ahead. A change to or from 2 is a ``CTRL`` write of the mode, which switches
+       to the level rows, and one between 1 and 7 a write of the static row. The write is in
+       the exit cycle of the access ahead in odd passes and in the cycle before the next exit
+       in even ones
+   * -
+     - The engine disabled after a pass and enabled again, then disabled in the exit cycle of
+       an access at distance 1 and 2 (it still trains and enters the history) and in the
+       cycle before (it is discarded)
+   * -
+     - A flush one or two cycles after M leaves, or in its exit cycle, with P's entries on row
+       0 or 1 of both ways, at distance 1 and 2. After the sweep P must predict nothing and
+       its access must find an empty history
+
+Three cases stay out of reach at the ports. ``T`` is set to 0 by a flush, but every stamp that
+survives is written after it and only age differences are compared, so no request depends on
+it. A line followed by itself at distance 1 needs the filter's 32 hits between its two accesses
+(16 cycles), and the intake FIFO's backlog covers one such run, so only one of two repeats
+leaves right after the access ahead. The lines 2^32 lines apart cover the chain of repeats
+without gaps. In a reduced build the walk at distance 8 repeats every 8 lines, which the
+filter of 8 lines holds, so its repeats are separated by hits.
+
+With ``make sim-test TESTS="corr_train_ways corr_train_timing"`` at ``JOBS=2`` the runs took
+4.5 s and 5.5 s and compared 385 and 336 correlation requests. In ``make smoke-small`` they
+took 0.7 s each and compared 169 and 74.
+
 Table sweep tests
 -----------------
 
@@ -677,8 +763,8 @@ flush, stalls, tokens and timeouts (``flush_clear``, ``stall_long``,
 (``ranges``), feedback (``adaptive_two``), the stride burst FIFO
 (``latency6_empty_burst``, ``stride_empty_bursts``), the burst FIFO of every engine at its
 reduced depth of 2 (``counter_reach_burst_drop``) and every engine (``latency6``, and
-``rev_record_copy`` for stride, stream and spatial, ``corr_off`` and
-``corr_degree`` for correlation at distances of 8 or less). We leave out the
+``rev_record_copy`` for stride, stream and spatial, ``corr_off``, ``corr_degree``,
+``corr_train_ways`` and ``corr_train_timing`` for correlation at distances of 8 or less). We leave out the
 tests that fill a full-size table, and the exact-mode tests whose requests
 would reach 8 in flight, because exact mode at the reduced size holds only
 below that count.
@@ -694,11 +780,12 @@ of 39 bits) and each correlation way (32 words of 123 bits) are flops written
 as registers, which the behavioral build never elaborates. Of the list,
 ``adaptive_two``, ``rev_record_copy`` and ``counter_reach_burst_drop`` depend
 on the spatial table holding what was written, and ``corr_off``,
-``corr_degree`` and ``counter_reach_burst_drop`` on the correlation table.
+``corr_degree``, ``corr_train_ways``, ``corr_train_timing`` and
+``counter_reach_burst_drop`` on the correlation table.
 
 At ``JOBS=2`` the builds took 92 s (``make sim-small-build``) and 83 s
-(``make sim-small-asap7-build``), and the list ran in 4 s on the behavioral
-build and in 3 s on the ASAP7 build.
+(``make sim-small-asap7-build``). With the correlation training tests in it, the runner
+that ``make smoke-small`` and ``make smoke-small-asap7`` call took 3 s on each build's list.
 
 RAM wrapper unit testbench
 --------------------------

@@ -99,6 +99,9 @@
 `include "latency6_empty_burst.svh"
 `include "stride_empty_bursts.svh"
 `include "counter_reach_burst_drop.svh"
+`include "corr_train_common.svh"
+`include "corr_train_ways.svh"
+`include "corr_train_timing.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -200,6 +203,8 @@ task automatic run_test(input string name);
     "latency6_empty_burst": test_latency6_empty_burst();
     "stride_empty_bursts": test_stride_empty_bursts();
     "counter_reach_burst_drop": test_counter_reach_burst_drop();
+    "corr_train_ways": test_corr_train_ways();
+    "corr_train_timing": test_corr_train_timing();
     default: test_fail($sformatf("unknown test %s", name));
   endcase
 endtask
