@@ -422,6 +422,15 @@ Each line is a known gap of this version and its reason.
 - No test reaches the saturation of the level-0 count (64 epoch ends) or of
   the backoff (five failed climbs), so those two branches of apf_feedback are
   uncovered. The model self-test checks both rules.
+- Deliberate test bugs in the correlation engine's training write (planted
+  on copies, with its write assertions removed) are caught by `unit-corr`,
+  but three pass every correlation test of the top-level list that was run
+  on them (`corr_train_ways`, `corr_train_timing`, `corr_predict_train`,
+  `corr_distance`, `corr_degree`, `adaptive_two`): a written entry's age
+  taken as zero in the held entries, a far write that finds P only in
+  way 0, and the equal-age rule inverted. At the ports each needs both ways
+  of P valid with a chosen age or way, which the top-level tests do not
+  arrange on these paths.
 - Mutant M33 is waived (equivalent by reading, a reset value of a read
   strobe whose data register is always loaded again before use).
 - The formal proofs run at sizes of 2 (filter, pending queue, in-flight
