@@ -597,6 +597,18 @@ module apf_corr_tb;
   endtask
 
   // BACK-TO-BACK HELPERS
+  // Cycle watchdog of the back-to-back tests: an engine that stops taking accesses ends the run.
+  task automatic wait_exits(input int target);
+    int waited;
+    waited = 0;
+    while (exits < target) begin
+      if (waited == int'(DrainLimit)) $fatal(1, "apf_corr_tb: no exit %0d within %0d cycles",
+                                             target, DrainLimit);
+      waited++;
+      @(negedge clk);
+    end
+  endtask
+
   function automatic int spacing_of(input int distance);
     return (distance == 0) ? 1 : (distance == 1) ? 2 : 3;
   endfunction
@@ -619,12 +631,12 @@ module apf_corr_tb;
     apply_row(distances[0], degree);
     foreach (lines[k]) send(lines[k]);
     for (int k = 1; k < lines.size(); k++) begin
-      while (exits < base + k) @(negedge clk);
+      wait_exits(base + k);
       if (k == 1) first = last_exit;
       span += spacing_of(distances[(k-1)%distances.size()]);
       apply_row(distances[k%distances.size()], degree);
     end
-    while (exits < base + lines.size()) @(negedge clk);
+    wait_exits(base + lines.size());
     settings.engine[EngCorr].enable = 1'b1;
     check("accesses leave at the minimum spacing",
           (lines.size() < 2) || (last_exit - first == span));
@@ -641,7 +653,7 @@ module apf_corr_tb;
     base = exits;
     set_static(distance, degree);
     foreach (lines[k]) send(lines[k]);
-    while (exits < base + index) @(negedge clk);
+    wait_exits(base + index);
     target = last_exit + ((distance == 1) ? 2 : 3) + stage;
     while (cycle < target) @(negedge clk);
     cmd.flush = 1'b1;
