@@ -143,8 +143,8 @@ columns map it in 4 KiB pages on scattered frames and are reported only.
 | gather kernel | none | 12.7% coverage, 98.5% accuracy, 100.0% timely | perf_kernels |
 | Requests of each level row on the same triggers, LEVEL0 to LEVEL4 | none above the next row | stride 94, 133, 205, 285, 381; stream 66, 86, 111, 158, 234; spatial 16, 32, 64, 96, 124; correlation 128, 128, 256, 256, 256 | level_rows_monotone |
 
-`make coverage` gave 100% of the engine RTL's lines (551 of 551) and 99.7%
-of its branches (623 of 625) after 11 exclusions, each with its reason in
+`make coverage` gave 100% of the engine RTL's lines (547 of 547) and 99.7%
+of its branches (634 of 636) after 14 exclusions, each with its reason in
 `dv/coverage/exclusions.txt`, and hit every one of its 28 cover points. The
 two branches not taken are the saturation of the level-0 count and of the
 backoff in `apf_feedback` (64 epoch ends at level 0, five failed climbs),
@@ -154,8 +154,8 @@ killed the one reported fault (R01, the write of the wrapper's flops removed)
 with `corr_degree` on the reduced ASAP7 build. `.ci/run` on a
 clean clone of this version (before this paragraph's figures were written)
 with an empty HOME, on this machine's eight cores with no other build
-running, took 1,242 s (lint 69 s, elab 70 s, formal 41 s, test 911 s, mutants
-864 s, coverage 1,242 s, side by side).
+running, took 1,975 s (lint 103 s, elab 89 s, formal 57 s, test 1,246 s,
+mutants 1,477 s, coverage 1,975 s, side by side).
 
 `make synth` synthesizes the full-size design on ASAP7 (one fakeram7_2048x39
 and sixteen fakeram_256x128 macros) and times it at the slow corner at 575 MHz
